@@ -118,7 +118,9 @@ Reset        Clears                                            Keeps
 rst_sys_ni   Sample path, positions and their reference,       System fault record, the request
              system registers, locks and key, output commands, and payload of the bridge,
              NMI, the system half of the bridge (wait state,   the backup reset timer, the
-             timeout)                                          whole reference domain
+             timeout)                                          system-side meter and the monitor
+                                                               copies (section 11.5), the whole
+                                                               reference domain
 rst_ref_ni   Reference domain, reference registers and lock,   Every other part of the system
              escalation state, system fault record, bridge     domain, including the system
              request and payload, backup reset timer           registers, locks and sample path
@@ -236,7 +238,7 @@ Field         Meaning
 ============= =====================================================================
 record_empty  No cause is latched in the system fault record
 bank_locked   All four system lock bits are set
-crc_good      The system configuration CRC is good (section 11)
+crc_good      The system configuration CRC is good (section 12)
 key_ok        The write is to a protected reference register and an unlock was
               pending, which this write consumes
 ============= =====================================================================
@@ -262,7 +264,7 @@ Offset      Name              Access Group  CRC   Reset         Fields
 0x014       LATE_ADDR         RO                  0             [11:0] address of the last late completion
 0x018       CMD               RW P                0             [0] BRAKE, [1] CHAIN, 1 = energize
 0x01C       SWTRIP            WO                                [0] write one to trip
-0x020       CAUSE             W1C                 0 (por)       System cause record, section 10.1
+0x020       CAUSE             W1C                 0 (por)       System cause record, section 11.1
 0x024       NMI               W1C                 0             [0] NMI pending
 0x028       STATUS            RO                                Section 6.2
 0x02C       PIN_STATUS        RO                                [1:0] brake output registers,
@@ -395,7 +397,7 @@ Offset      Name              Access Group  CRC   Reset         Fields
 0x840       KICK              WO                                Watchdog token
 0x844       ARM               WO P                              Write 0x41524D21 to arm
 0x848       RECOVER           WO                                Recovery key sequence
-0x84C       REF_CAUSE         W1C                 0             Reference cause record, section 10.1
+0x84C       REF_CAUSE         W1C                 0             Reference cause record, section 11.1
 0x850       ESC_STATUS        RO                  0             [2:0] state, [3] reference enable,
                                                                 [4] reset request, [5] system ready,
                                                                 [6] system fault, [7] watchdog running
@@ -603,8 +605,12 @@ window start L advances to next(L), and the new state becomes the challenge of
 the window. A seed write at the same edge as a window start loads L with the
 seed, and the challenge is next of the old state.
 
-The sequence number counts window starts since the reference reset, so the
-first window has sequence number 1. The snapshot is the status word below,
+The sequence number counts window starts since the reference reset, modulo
+2^32, so the first window has sequence number 1 and the window after
+0xFFFFFFFF has sequence number 0. The token uses the 32-bit value as it
+stands. Whether a window is the first since the reference reset is kept in a
+flag of its own, so the window with sequence number 0 after the wrap is an
+ordinary window with a token and a previous token. The snapshot is the status word below,
 captured with the values it has just before the window-start edge.
 
 ======= ============================================
@@ -805,14 +811,26 @@ If clk_ref stops, the escalation state machine and its reset request stop with
 it. The system side therefore keeps a backup timer, reset only by the
 reference reset. When the reference clock range or missing-edge condition is
 present while the synchronized armed or stage level is high, the backup timer
-starts and takes copies of BACKUP_DELAY and BACKUP_PULSE, so a system reset
-while it runs does not change them. While the reference clock condition is
+starts and takes copies of BACKUP_DELAY and BACKUP_PULSE. While the reference clock condition is
 present the reference reset request is ignored at the pin, because a stopped
 clk_ref could hold it high for good. After BACKUP_DELAY clk_sys cycles the
 backup timer asserts sys_rst_req_o for BACKUP_PULSE clk_sys cycles, once per
 loss. If the condition clears before the pulse, the timer is cancelled and
 the reference request path is restored. After the pulse, the timer starts
 again only once the condition has cleared and returned.
+
+The system-side meter and the backup timer read their own copies of
+REFCLK_INTERVAL, REFCLK_MIN, REFCLK_MAX, REFCLK_MISS, BACKUP_DELAY and
+BACKUP_PULSE. The copies are reset only by the reference reset, to the listed
+reset values. They follow the registers in every clk_sys cycle, except from
+the first cycle of a system reset until the MON bit of LOCK is next seen set
+after it. A system reset returns the registers to their reset values, and a
+missing-edge condition that dropped for a few cycles would cancel the backup
+timer and restart it with the default BACKUP_DELAY. Holding the copies keeps
+a system reset from changing what the meter judges, or when the backup pulse
+comes and how long it is. After a system reset, new monitor limits written
+by software take effect when the MON bit is set. The registers themselves
+read back as written.
 
 Configuration CRC
 =================
