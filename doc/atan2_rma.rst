@@ -22,7 +22,8 @@ degree and every width are derived from ``SAMPLE_W`` by functions of
 SystemVerilog real functions. The decomposition and the split of the error
 budget follow the article "Hardware implementations of fixed-point Atan2"
 (de Dinechin and Istoan, ARITH 22, 2015, section on the
-reciprocal-multiply-arctangent method).
+reciprocal-multiply-arctangent method). An elaboration-time check stops the
+build unless the error budget of section 7 is below one ulp.
 
 The result is delayed so that it leaves exactly ``LATENCY`` cycles after the
 sample arrives, which lets both channels present the same sample in the same
@@ -165,16 +166,24 @@ rounds P to nearest.
 
 The argument is v = an - 2^(W-1), the W - 1 bits of an below its leading
 one. The result R = Y is an unsigned value with Fr fraction bits, so that
-R / 2^Fr approximates 2^W / an. R never exceeds 2^(Fr+1), which it reaches for
-an = 2^(W-1), so it is held in Fr + 2 bits.
+R / 2^Fr approximates 2^W / an. R is largest at an = 2^(W-1) and is held in
+Fr + 2 bits. It reaches 2^(Fr+1) there for W = 10, 11, 13, 15, 17, 18, 20,
+21, 23 and 24. For W = 12, 14, 16, 19 and 22 it peaks at 2^(Fr+1) - 1, so
+its top bit is never set and the cover point ReciprocalTwo cannot be hit at
+these widths. The corner pairs of the unit tests hit it at W = 10, 18 and
+24.
 
 4.5 Multiply
 ------------
 
-The quotient is z = min(floor(bn * R / 2^Fr), 2^Fz). It is an unsigned
-value with Fz fraction bits and one integer bit, in [0, 1]. The minimum
-saturates results that the reciprocal error lifts above 1 when bn is close
-to an.
+The quotient is z = floor(bn * R / 2^Fr). It is an unsigned value with Fz
+fraction bits and one integer bit, in [0, 1]. Because z grows with bn, it is
+largest at bn = an. A sweep over every an at every W from 10 to 24 found no
+an with an * R above 2^(Fz+Fr) + 2^Fr - 1, so z never exceeds 2^Fz and is
+not saturated. The value 2^Fz is reached only by a tie a = b whose R is
+not below 2^(Fr+W) / an. The sweep is rerun by
+test_quotient_never_above_one in the atan2 unit tests, and the RTL asserts
+the bound on every valid product.
 
 4.6 Arctangent
 --------------
@@ -276,7 +285,7 @@ Stage           Work
 4               Normalization shift
 Lr stages       Reciprocal lookup and polynomial
 Lm stages       Multiply bn * R and truncation
-La stages       Saturation of z, arctangent lookup and polynomial
+La stages       Arctangent lookup and polynomial
 1               Octant reconstruction, rounding and zero forcing
 LATENCY - L0    Delay line
 =============== ===========================================================
@@ -293,31 +302,95 @@ cycles leave in consecutive cycles.
 7 Error Budget
 ==============
 
-The total error is bounded by four terms. The reciprocal error er = R / 2^Fr
-- 2^W / an changes z by at most er, because bn <= an < 2^W, and the
-truncation of the multiply changes z by less than 2^-Fz. A change of z moves
-atan(z) / pi by at most 1 / pi of that change. The arctangent error ea is the
-difference between alpha / 2^Fa and atan(z) / pi for the z actually
-computed. The budget is split as in the article. Half an ulp is kept for the
-final rounding, and each of the three remaining terms must stay below
-1/6 ulp after its weight of 1 / pi.
+The error of a result is bounded by the sum of four terms, split as in the
+article (section on the datapath dimensioning of the
+reciprocal-multiply-arctangent method). The reciprocal error er = R / 2^Fr -
+2^W / an reaches z scaled by bn / 2^W, which is at most an / 2^W. The
+truncation of the multiply lowers z by less than 2^-Fz. A change of z moves
+atan(z) / pi by at most 1 / pi of that change. The arctangent error ea is
+the difference between alpha / 2^Fa and atan(z) / pi for the z actually
+computed, and the final rounding adds half an ulp. The terms are listed in
+the following table in output ulps, where E(i) is the error bound of table
+segment i in result LSBs and d is defined below.
 
-The following table lists each term in ulps for the widths under test. The
-reciprocal and arctangent terms are the largest errors over every possible
-table argument, which were evaluated exhaustively, and the multiply term is
-the bound 2^-Fz / pi.
+============== ==============================================================
+Term           Bound
+============== ==============================================================
+Reciprocal     Largest E(i) (m(i) + d) over the reciprocal segments,
+               times 2^-Fr / pi
+Multiply       2^-Fz / pi
+Arctangent     Largest E(i) over the arctangent segments, times 2^-Fa
+Final rounding 1/2
+============== ==============================================================
+
+For D = 0 every argument is the centre of its own entry, so E(i) = 1/2.
+Otherwise the arguments of segment i lie within d = 2^(M-1-S) of its centre
+m(i) of section 5, and
+
+E(i) = 1/2 + (c + 2^(F+g) d^(D+1) P(i)) / 2^g
+
+The leading half LSB is the rounding of Y. The constant c collects the
+roundings inside the evaluator in LSBs of P. It is 1.75 for D = 1, made up
+of C0 (1/2), C1 weighted by abs(T) / 2^M (1/4) and the floor of P (1). For
+D = 2 it is 2.5, adding C2 weighted by T^2 / 2^(2M-1) (1/4) and the floor
+of Q weighted by abs(T) / 2^M (1/2). Each coefficient is within half its LSB
+of the exact value, because no entry lies near a rounding tie (section 5).
+The second term is the remainder of the Taylor polynomial, in which P(i) is
+the largest magnitude of the Taylor coefficient of order D + 1 over
+[m(i) - d, m(i) + d]. For D = 1 this is f2 of section 5. For D = 2 it is f3,
+given in the following table.
+
+============ ==============================================
+Function     f3(m)
+============ ==============================================
+Reciprocal   -1 / ((m * m) * (m * m))
+Arctangent   (3 * m * m - 1) / (3 * ((pi * q) * q) * q),
+             q = 1 + m * m
+============ ==============================================
+
+The magnitude of each of these coefficients is monotonic on every segment,
+so P(i) is the larger of its values at the two ends. The exception is f2 of
+the arctangent, whose magnitude peaks at m = 1/sqrt(3), and its value there
+is included for the segment that contains that point.
+
+The bound is computed at elaboration by functions of ``tks_rma_pkg`` with
+plain arithmetic on reals, so Verilator and slang give the same values, and
+the build stops unless the total is below one ulp. The values below were
+read from both tools by the command
+
+``python3 -m pytest -q -rP -p no:cacheprovider dv/unit/atan2/test_rma_dimensioning.py -k error_budget``
+
+which elaborates the channel at every W, checks that Verilator and slang
+agree on every term and compares the terms with an independent evaluation in
+Python. It also checks that a copy of the channel with the limit lowered to
+0.85 ulp is stopped by both tools at W = 18.
+
+The computed terms are listed in the following table.
 
 ==== =========== ========= =========== ======== ======
 W    Reciprocal  Multiply  Arctangent  Rounding Total
 ==== =========== ========= =========== ======== ======
 10   0.0397      0.1592    0.0625      0.5      0.7614
-16   0.1113      0.1592    0.1241      0.5      0.8946
-18   0.0811      0.1592    0.1149      0.5      0.8551
-24   0.0811      0.1592    0.1238      0.5      0.8640
+11   0.0623      0.1592    0.1157      0.5      0.8371
+12   0.0695      0.1592    0.1415      0.5      0.8701
+13   0.0622      0.1592    0.1157      0.5      0.8371
+14   0.0689      0.1592    0.1415      0.5      0.8696
+15   0.0622      0.1592    0.1157      0.5      0.8370
+16   0.0687      0.1592    0.1415      0.5      0.8693
+17   0.0659      0.1592    0.1281      0.5      0.8532
+18   0.0672      0.1592    0.1546      0.5      0.8810
+19   0.0732      0.1592    0.1148      0.5      0.8472
+20   0.0659      0.1592    0.1281      0.5      0.8532
+21   0.0672      0.1592    0.1546      0.5      0.8810
+22   0.0727      0.1592    0.1148      0.5      0.8467
+23   0.0659      0.1592    0.1281      0.5      0.8532
+24   0.0672      0.1592    0.1546      0.5      0.8809
 ==== =========== ========= =========== ======== ======
 
-The largest total over all supported widths is 0.8946, at W = 16. Every term
-stays below its 1/6 share at every W from 10 to 24.
+The largest total is 0.8810, at W = 18 and 21. Each of the three
+computed terms stays below 1/6 ulp, which leaves half an ulp for the final
+rounding as in the article. The largest error measured against NumPy arctan2
+is listed in section 10.
 
 8 Special Cases
 ===============
@@ -327,14 +400,15 @@ zero. A sample with in_ok_i low is carried through the pipeline in the same
 way and also leaves with out_ok_o low and a zero angle.
 
 The value -2^(W-1) is legal on either input, and its magnitude 2^(W-1) needs
-no shift. The pair (-2^(W-1), -2^(W-1)) is a tie, so sw is clear, an = bn =
-2^(W-1) and R = 2^(Fr+1). Then z = 2^Fz exactly and alpha = 2^(Fa-2), which
-gives the angle -3/4 exactly.
+no shift. The pair (-2^(W-1), -2^(W-1)) is a tie, so sw is clear and an =
+bn = 2^(W-1). At the widths where R reaches 2^(Fr+1) (section 4.4), z = 2^Fz
+exactly and alpha = 2^(Fa-2). At the other widths z = 2^Fz - 1, and alpha
+is 2^(Fa-2) or one LSB below it. Both give the angle -3/4 exactly.
 
 Both endpoints of the reduced range occur. An input with a = 2^k gives
-an = 2^(W-1), the left end of reciprocal segment 0, where r = 2. A tie
-a = b gives z = 1, which reaches the extra arctangent entry, or is saturated
-to 1 when the reciprocal error lifts the product above it.
+an = 2^(W-1), the left end of reciprocal segment 0, where r is at most 2.
+A tie a = b gives z = 1, which reaches the extra arctangent entry, when R
+is not below 2^(Fr+W) / an, and z = 1 - 2^-Fz otherwise.
 
 An input on the negative x axis (x < 0, y = 0) has alpha = 0 and base 1, so
 it is returned as -2^(W-1). The axis y = 0 with x > 0 gives 0, x = 0 with

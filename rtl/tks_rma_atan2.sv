@@ -32,7 +32,6 @@ module tks_rma_atan2
   localparam int unsigned RecipW = rma_result_width(RmaRecip, SAMPLE_W);
   localparam int unsigned AlphaW = rma_result_width(RmaAtan, SAMPLE_W);
   localparam int unsigned ProductW = SAMPLE_W + RecipW;
-  localparam int unsigned ProductHighW = ProductW - RecipFrac;
   localparam int unsigned QuotW = QuotFrac + 1;
   localparam int unsigned ThetaW = AngleFrac + 1;
 
@@ -41,6 +40,10 @@ module tks_rma_atan2
   localparam int unsigned MulLatency = rma_mul_latency(SAMPLE_W);
   localparam int unsigned RawLatency = rma_raw_latency(SAMPLE_W);
   localparam int unsigned PadLatency = (LATENCY > RawLatency) ? LATENCY - RawLatency : 0;
+  localparam real RecipError = rma_recip_error_ulp(SAMPLE_W);
+  localparam real MulError = rma_mul_error_ulp(SAMPLE_W);
+  localparam real AtanError = rma_atan_error_ulp(SAMPLE_W);
+  localparam real ErrorBound = RecipError + MulError + AtanError + 0.5;
 
   localparam bit SplitSample = SAMPLE_W > RmaMulMaxW;
   localparam bit SplitRecip = RecipW > RmaMulMaxW;
@@ -54,7 +57,7 @@ module tks_rma_atan2
   localparam logic [ThetaW-1:0] BaseOne = (ThetaW'(1) << AngleFrac) + RoundHalf;
   localparam logic [ThetaW-1:0] BaseMinusHalf = (ThetaW'(3) << (AngleFrac - 1)) + RoundHalf;
 
-  localparam logic [ProductHighW-1:0] QuotOne = ProductHighW'(1) << QuotFrac;
+  localparam logic [ProductW-1:0] QuotOne = ProductW'(1) << QuotFrac;
 
   `TKS_STATIC_ASSERT(g_sample_w_range, SAMPLE_W >= 10 && SAMPLE_W <= 24,
                      "SAMPLE_W outside 10 to 24")
@@ -62,6 +65,8 @@ module tks_rma_atan2
                      "LATENCY shorter than the reciprocal-multiply-arctangent pipeline")
   `TKS_STATIC_ASSERT(g_mul_split, SplitRecip || !SplitSample,
                      "a split sample needs a split reciprocal")
+  `TKS_STATIC_ASSERT(g_error_budget, ErrorBound < 1.0,
+                     "reciprocal-multiply-arctangent error budget is not below one ulp")
 
   // ==========================================================================
   // Stage 1: magnitudes
@@ -214,9 +219,10 @@ module tks_rma_atan2
   // Multiply z = b * r
   // ==========================================================================
 
-  logic [  MulLatency-1:0] mul_valid_q;
-  logic [ProductHighW-1:0] quot_q;
-  logic [       QuotW-1:0] quot_sat;
+  // z is not saturated. No reciprocal lifts a * r above 1 (every normalized a
+  // was swept), and each multiplier below asserts the bound.
+  logic [MulLatency-1:0] mul_valid_q;
+  logic [     QuotW-1:0] quot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -234,8 +240,10 @@ module tks_rma_atan2
     assign product = b_aligned * recip;
 
     always_ff @(posedge clk_i) begin
-      quot_q <= ProductHighW'(product >> RecipFrac);
+      quot_q <= QuotW'(product >> RecipFrac);
     end
+
+    `TKS_ASSERT(QuotientAtMostOne, clk_i, rst_ni, recip_valid |-> (product >> RecipFrac) <= QuotOne)
 
   end else if (!SplitSample) begin : g_mul_recip_split
 
@@ -253,8 +261,11 @@ module tks_rma_atan2
     assign product = (ProductW'(part_high_q) << RecipLowW) + ProductW'(part_low_q);
 
     always_ff @(posedge clk_i) begin
-      quot_q <= ProductHighW'(product >> RecipFrac);
+      quot_q <= QuotW'(product >> RecipFrac);
     end
+
+    `TKS_ASSERT(QuotientAtMostOne, clk_i, rst_ni,
+                mul_valid_q[MulLatency-2] |-> (product >> RecipFrac) <= QuotOne)
 
   end else begin : g_mul_both_split
 
@@ -286,13 +297,13 @@ module tks_rma_atan2
     assign product = (ProductW'(row_high_q) << RecipLowW) + ProductW'(row_low_q);
 
     always_ff @(posedge clk_i) begin
-      quot_q <= ProductHighW'(product >> RecipFrac);
+      quot_q <= QuotW'(product >> RecipFrac);
     end
 
-  end
+    `TKS_ASSERT(QuotientAtMostOne, clk_i, rst_ni,
+                mul_valid_q[MulLatency-2] |-> (product >> RecipFrac) <= QuotOne)
 
-  // A reciprocal rounded upward can lift z just above 1
-  assign quot_sat = (quot_q > QuotOne) ? QuotW'(QuotOne) : quot_q[QuotW-1:0];
+  end
 
   // ==========================================================================
   // Arctangent
@@ -310,7 +321,7 @@ module tks_rma_atan2
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (mul_valid_q[MulLatency-1]),
-      .in_arg_i   (quot_sat),
+      .in_arg_i   (quot_q),
       .out_valid_o(alpha_valid),
       .out_value_o(alpha)
   );
@@ -403,9 +414,6 @@ module tks_rma_atan2
   `TKS_ASSERT(BAligned, clk_i, rst_ni, b_valid == recip_valid)
   `TKS_ASSERT(OctantAligned, clk_i, rst_ni, octant_valid == alpha_valid)
   `TKS_ASSERT(Normalized, clk_i, rst_ni, s3_valid_q && s3_a_q != '0 |-> a_normalized[SAMPLE_W-1])
-  `TKS_ASSERT(QuotientBelowTwo, clk_i, rst_ni,
-              mul_valid_q[MulLatency-1] |-> !quot_q[ProductHighW-1])
-  `TKS_COVER(QuotientSaturated, clk_i, rst_ni, mul_valid_q[MulLatency-1] && quot_q > QuotOne)
   `TKS_COVER(ReciprocalTwo, clk_i, rst_ni, recip_valid && recip == RecipW'(2) << RecipFrac)
 
 endmodule

@@ -236,4 +236,113 @@ package tks_rma_pkg;
         rma_eval_latency(RmaAtan, sample_w) + 1;
   endfunction
 
+  // ==========================================================================
+  // Error budget in output ulps
+  // ==========================================================================
+
+  function automatic real rma_abs(real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
+  function automatic real rma_square_root(real value);
+    real root;
+    root = (value > 1.0) ? value : 1.0;
+    for (int k = 0; k < 60; k++) root = 0.5 * (root + value / root);
+    return root;
+  endfunction
+
+  // Taylor coefficient of order degree + 1, whose peak bounds the remainder
+  function automatic real rma_remainder_coef(rma_func_e func, int unsigned degree, real m);
+    real q;
+    if (degree < 2) return rma_taylor(func, 2, m);
+    if (func == RmaRecip) return -1.0 / ((m * m) * (m * m));
+    q = 1.0 + m * m;
+    return (3.0 * m * m - 1.0) / (3.0 * ((RmaPi * q) * q) * q);
+  endfunction
+
+  // Every remainder coefficient is monotonic in magnitude on each segment,
+  // except the arctangent one of degree 1, which peaks at m = 1/sqrt(3).
+  function automatic real rma_remainder_peak(rma_func_e func, int unsigned degree, real low,
+                                             real high);
+    real peak;
+    real turn;
+    peak = rma_abs(rma_remainder_coef(func, degree, low));
+    if (rma_abs(rma_remainder_coef(func, degree, high)) > peak) begin
+      peak = rma_abs(rma_remainder_coef(func, degree, high));
+    end
+    if (func == RmaAtan && degree == 1 && low * low < 1.0 / 3.0 && high * high > 1.0 / 3.0) begin
+      turn = 1.0 / rma_square_root(3.0);
+      if (rma_abs(rma_remainder_coef(func, degree, turn)) > peak) begin
+        peak = rma_abs(rma_remainder_coef(func, degree, turn));
+      end
+    end
+    return peak;
+  endfunction
+
+  // Largest evaluator error in result LSBs over every table segment. Each
+  // coefficient is within half its LSB, and the reciprocal error is weighted
+  // by the top of its segment because it reaches z scaled by bn <= an.
+  function automatic real rma_eval_error_lsb(rma_func_e func, int unsigned sample_w);
+    int unsigned degree;
+    int unsigned offset_bits;
+    int unsigned guard;
+    int unsigned arg_frac;
+    longint      centre;
+    real         origin;
+    real         reach;
+    real         middle;
+    real         internal;
+    real         remainder;
+    real         error;
+    real         weight;
+    real         worst;
+
+    degree = rma_degree(sample_w);
+    offset_bits = rma_offset_bits(func, sample_w);
+    guard = rma_eval_guard(sample_w);
+    arg_frac = rma_arg_frac(func, sample_w);
+    origin = (func == RmaRecip) ? 0.5 : 0.0;
+    reach = (offset_bits > 0) ? pow2(int'(offset_bits) - 1 - int'(arg_frac)) : 0.0;
+
+    // C0, C1 times |T| / 2^M, and the floor of P, in LSBs of P
+    internal = 0.5 + 0.25 + 1.0;
+
+    // C2 times T^2 / 2^(2M-1), and the floor of Q times |T| / 2^M
+    if (degree == 2) internal = internal + 0.25 + 0.5;
+
+    worst = 0.0;
+    for (int unsigned i = 0; i < rma_entries(func, sample_w); i++) begin
+      centre = longint'(i) << offset_bits;
+      if (offset_bits > 0) centre = centre + (longint'(1) << (offset_bits - 1));
+      middle = origin + real'(centre) * pow2(-int'(arg_frac));
+
+      if (degree == 0) begin
+        error = 0.5;
+      end else begin
+        remainder = rma_remainder_peak(func, degree, middle - reach, middle + reach);
+        for (int unsigned k = 0; k <= degree; k++) remainder = remainder * reach;
+        remainder = remainder * pow2(int'(rma_result_frac(func, sample_w) + guard));
+        error = 0.5 + (internal + remainder) * pow2(-int'(guard));
+      end
+
+      weight = (func == RmaRecip) ? middle + reach : 1.0;
+      if (error * weight > worst) worst = error * weight;
+    end
+    return worst;
+  endfunction
+
+  function automatic real rma_recip_error_ulp(int unsigned sample_w);
+    return rma_eval_error_lsb(RmaRecip, sample_w) *
+        pow2(int'(sample_w) - 1 - int'(rma_recip_frac(sample_w))) / RmaPi;
+  endfunction
+
+  function automatic real rma_mul_error_ulp(int unsigned sample_w);
+    return pow2(int'(sample_w) - 1 - int'(rma_quot_frac(sample_w))) / RmaPi;
+  endfunction
+
+  function automatic real rma_atan_error_ulp(int unsigned sample_w);
+    return rma_eval_error_lsb(RmaAtan, sample_w) *
+        pow2(int'(sample_w) - 1 - int'(rma_angle_frac(sample_w)));
+  endfunction
+
 endpackage

@@ -349,7 +349,11 @@ def rma_stages(x, y, width):
 
     # reciprocal, multiply and arctangent
     r = params.reciprocal.evaluate(an - top)
-    z = np.minimum((bn * r) >> params.recip_fraction, 1 << params.quotient_fraction)
+    z = (bn * r) >> params.recip_fraction
+
+    # z is never saturated, so a quotient above 1 stops the model.
+    assert np.max(z, initial=0) <= 1 << params.quotient_fraction, \
+        f"RMA quotient above 1 at W={width}"
     alpha = params.arctangent.evaluate(z)
 
     # octant reconstruction and rounding
