@@ -822,15 +822,17 @@ again only once the condition has cleared and returned.
 The system-side meter and the backup timer read their own copies of
 REFCLK_INTERVAL, REFCLK_MIN, REFCLK_MAX, REFCLK_MISS, BACKUP_DELAY and
 BACKUP_PULSE. The copies are reset only by the reference reset, to the listed
-reset values. They follow the registers in every clk_sys cycle, except from
-the first cycle of a system reset until the MON bit of LOCK is next seen set
-after it. A system reset returns the registers to their reset values, and a
-missing-edge condition that dropped for a few cycles would cancel the backup
-timer and restart it with the default BACKUP_DELAY. Holding the copies keeps
-a system reset from changing what the meter judges, or when the backup pulse
-comes and how long it is. After a system reset, new monitor limits written
-by software take effect when the MON bit is set. The registers themselves
-read back as written.
+reset values, and follow the registers one clk_sys cycle later. They hold
+from the first cycle of a system reset until the MON bit of LOCK is next seen
+set after it. A system reset returns the registers to their reset values,
+and a missing-edge condition that dropped for a few cycles would cancel the
+backup timer and restart it with the default BACKUP_DELAY. Holding the copies
+keeps a system reset from changing what the meter judges, or when the backup
+pulse comes and how long it is. After a system reset, new monitor limits
+written by software take effect when the MON bit is set, while the registers
+read back as written. A system reset that is already asserted when the
+reference reset is released starts no hold, because the copies and the
+registers then hold the same reset values.
 
 Configuration CRC
 =================

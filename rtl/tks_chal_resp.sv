@@ -53,16 +53,15 @@ module tks_chal_resp
   logic [DataW-1:0] prev_token_q;
   logic             prev_present_q;
   logic             prev_accepted_q;
-  logic             first_window;
+  logic             no_window_q;
 
-  // The watchdog reports the first window start one cycle after the lock
-  // edge that begins it, so that window takes the status word registered
-  // one cycle earlier.
-  assign first_window = sequence_q == '0;
-
-  assign challenge_d  = lfsr_next(lfsr_q);
-  assign sequence_d   = sequence_q + DataW'(1);
-  assign snapshot_d   = first_window ? snapshot_last_q : snapshot_i;
+  // The sequence number wraps to zero after 2^32 windows, so the state
+  // before the first window is kept in a flag of its own. The watchdog
+  // reports the first window start one cycle after the lock edge that begins
+  // it, so that window takes the status word registered one cycle earlier.
+  assign challenge_d = lfsr_next(lfsr_q);
+  assign sequence_d  = sequence_q + DataW'(1);
+  assign snapshot_d  = no_window_q ? snapshot_last_q : snapshot_i;
 
   // Seed load over window step
   always_comb begin
@@ -85,6 +84,7 @@ module tks_chal_resp
       prev_token_q    <= '0;
       prev_present_q  <= 1'b0;
       prev_accepted_q <= 1'b0;
+      no_window_q     <= 1'b1;
     end else begin
       lfsr_q          <= lfsr_d;
       snapshot_last_q <= snapshot_i;
@@ -94,8 +94,9 @@ module tks_chal_resp
         snapshot_q      <= snapshot_d;
         token_q         <= window_token(challenge_d, sequence_d, snapshot_d);
         prev_token_q    <= token_q;
-        prev_present_q  <= !first_window;
+        prev_present_q  <= !no_window_q;
         prev_accepted_q <= window_accepted_i;
+        no_window_q     <= 1'b0;
       end
     end
   end
@@ -107,7 +108,7 @@ module tks_chal_resp
   // No token exists before the first window start is registered, one cycle
   // after the lock edge, and a kick there is judged wrong.
   always_comb begin
-    if (!first_window && (kick_data_i == token_q)) begin
+    if (!no_window_q && (kick_data_i == token_q)) begin
       kick_class_o = KickValid;
     end else if (prev_present_q && (kick_data_i == prev_token_q)) begin
       kick_class_o = prev_accepted_q ? KickRepeat : KickOrder;
@@ -125,13 +126,30 @@ module tks_chal_resp
   // ==========================================================================
 
   `TKS_ASSERT(a_lfsr_nonzero, clk_i, rst_ni, lfsr_q != '0)
-  `TKS_ASSERT(a_token_matches, clk_i, rst_ni, (sequence_q != '0) |-> token_q == window_token(
+
+  // A test may deposit a sequence number between window starts, so the token
+  // is checked only in the cycle after it is registered.
+  `TKS_ASSERT(a_token_matches, clk_i, rst_ni, window_start_i |=> token_q == window_token(
                                               challenge_q, sequence_q, snapshot_q))
   `TKS_ASSERT(a_sequence_steps, clk_i, rst_ni, window_start_i |=> sequence_q == $past(sequence_q)
                                                + DataW'(1))
-  `TKS_ASSERT(a_prev_only_after_first, clk_i, rst_ni, prev_present_q |-> sequence_q >= DataW'(2))
+
+  // First-window flag
+  `TKS_ASSERT(a_first_window_once, clk_i, rst_ni, !no_window_q |=> !no_window_q)
+  `TKS_ASSERT(a_first_window_ends, clk_i, rst_ni, window_start_i |=> !no_window_q)
+  `TKS_ASSERT(a_prev_only_after_first, clk_i, rst_ni, prev_present_q |-> !no_window_q)
+  `TKS_ASSERT(a_prev_from_second, clk_i, rst_ni, window_start_i && !no_window_q |=> prev_present_q)
+
+  // Window after the sequence wrap
+  `TKS_ASSERT(
+      a_wrap_window, clk_i, rst_ni,
+      window_start_i && (&sequence_q) |=> (sequence_q == '0) && !no_window_q && prev_present_q)
+  `TKS_ASSERT(
+      a_wrap_kick_valid, clk_i, rst_ni,
+      window_start_i && (&sequence_q) |=> (kick_data_i != token_q) || (kick_class_o == KickValid))
+
   `TKS_ASSERT(a_valid_is_token, clk_i, rst_ni,
-              (kick_class_o == KickValid) |-> (kick_data_i == token_q) && !first_window)
+              (kick_class_o == KickValid) |-> (kick_data_i == token_q) && !no_window_q)
   `TKS_ASSERT(a_repeat_needs_accept, clk_i, rst_ni,
               (kick_class_o == KickRepeat) |-> prev_accepted_q && (kick_data_i == prev_token_q))
   `TKS_ASSERT(a_accept_starts_window, clk_i, rst_ni,

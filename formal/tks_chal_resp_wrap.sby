@@ -1,0 +1,16 @@
+[options]
+mode cover
+depth 4
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS -D TKS_WRAP_START tks_pkg.sv tks_chal_resp.sv tks_chal_resp_formal.sv --top tks_chal_resp_formal
+prep -top tks_chal_resp_formal
+
+[files]
+rtl/tks_pkg.sv
+rtl/tks_chal_resp.sv
+rtl/tks_assert.svh
+formal/tks_chal_resp_formal.sv
