@@ -7,30 +7,30 @@
 module tks_fault_mgr
   import tks_pkg::*;
 (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 rst_pin_ni,
-    input  logic                 rst_por_ni,
-    input  logic [SysCauseW-1:0] cause_cond_i,
-    input  logic [SysCauseW-1:0] cause_clear_i,
-    input  logic                 armed_i,
-    input  logic                 stage_i,
-    input  logic [          1:0] drive_cmd_i,
-    input  logic [         15:0] settle_i,
-    input  logic [          1:0] fb_brake_i,
-    input  logic [          1:0] fb_chain_i,
-    input  logic                 nmi_clear_i,
-    input  logic                 ref_lost_i,
-    input  logic [         31:0] backup_delay_i,
-    input  logic [         15:0] backup_pulse_i,
-    output logic [          1:0] brake_o,
-    output logic [          1:0] chain_o,
-    output logic [SysCauseW-1:0] record_o,
-    output logic                 record_empty_o,
-    output logic                 summary_o,
-    output logic                 nmi_o,
-    output logic                 backup_req_o,
-    output logic                 ref_req_gate_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        rst_pin_ni,
+    input  logic                        rst_por_ni,
+    input  logic        [SysCauseW-1:0] cause_cond_i,
+    input  logic        [SysCauseW-1:0] cause_clear_i,
+    input  logic                        armed_i,
+    input  logic                        stage_i,
+    input  logic        [          1:0] drive_cmd_i,
+    input  mon_cfg_t                    mon_cfg_i,
+    input  logic                        mon_locked_i,
+    input  logic        [          1:0] fb_brake_i,
+    input  logic        [          1:0] fb_chain_i,
+    input  logic                        nmi_clear_i,
+    input  logic                        ref_lost_i,
+    output refclk_cfg_t                 refclk_cfg_o,
+    output logic        [          1:0] brake_o,
+    output logic        [          1:0] chain_o,
+    output logic        [SysCauseW-1:0] record_o,
+    output logic                        record_empty_o,
+    output logic                        summary_o,
+    output logic                        nmi_o,
+    output logic                        backup_req_o,
+    output logic                        ref_req_gate_o
 );
 
   localparam logic [SysCauseW-1:0] CauseMask = SysCauseW'(16'h3FFF);
@@ -100,7 +100,7 @@ module tks_fault_mgr
       end
     end
 
-    assign pin_overdue[pin] = pin_mismatch[pin] && (mismatch_cycles_q[pin] >= settle_i);
+    assign pin_overdue[pin] = pin_mismatch[pin] && (mismatch_cycles_q[pin] >= mon_cfg_i.settle);
   end
 
   // The condition is registered and cleared by the internal reset. A system
@@ -213,6 +213,56 @@ module tks_fault_mgr
   assign nmi_o = nmi_q;
 
   // ==========================================================================
+  // Monitor copies
+  // ==========================================================================
+
+  localparam mon_copy_t MonCopyReset = '{
+      refclk: '{interval: 16'd1024, min_count: 16'd0, max_count: 16'hFFFF, miss_limit: 8'd32},
+      backup_delay: 32'hFFFF_FFFF,
+      backup_pulse: 16'd16
+  };
+
+  mon_copy_t mon_live;
+  mon_copy_t mon_copy_q;
+  logic      sys_up_q;
+  logic      mon_hold_q;
+  logic      mon_hold_d;
+
+  assign mon_live = '{
+          refclk: '{
+              interval: mon_cfg_i.refclk_interval,
+              min_count: mon_cfg_i.refclk_min,
+              max_count: mon_cfg_i.refclk_max,
+              miss_limit: mon_cfg_i.refclk_miss
+          },
+          backup_delay: mon_cfg_i.backup_delay,
+          backup_pulse: mon_cfg_i.backup_pulse
+      };
+
+  // A system reset returns the registers to their defaults while clk_ref may
+  // be stopped, so the copies hold from its first cycle until the MON lock
+  // bit is set again. A system reset that is already asserted when the
+  // reference reset releases starts no hold, because the copies then hold
+  // the same reset values as the registers.
+  assign mon_hold_d = (sys_up_q && !rst_ni) || (mon_hold_q && !mon_locked_i);
+
+  always_ff @(posedge clk_i or negedge rst_por_ni) begin
+    if (!rst_por_ni) begin
+      sys_up_q   <= 1'b0;
+      mon_hold_q <= 1'b0;
+      mon_copy_q <= MonCopyReset;
+    end else begin
+      sys_up_q   <= rst_ni;
+      mon_hold_q <= mon_hold_d;
+      if (!mon_hold_d) begin
+        mon_copy_q <= mon_live;
+      end
+    end
+  end
+
+  assign refclk_cfg_o = mon_copy_q.refclk;
+
+  // ==========================================================================
   // Backup reset timer
   // ==========================================================================
 
@@ -228,8 +278,8 @@ module tks_fault_mgr
 
   assign backup_start = ref_lost_i && (armed_i || stage_i);
 
-  // Delay and pulse length are copied at the start, because a system reset
-  // returns both registers to their defaults while the timer runs.
+  // Delay and pulse length are taken at the start, so a later change of the
+  // copies does not alter a loss already being timed.
   always_comb begin
     backup_state_d = backup_state_q;
     backup_count_d = backup_count_q;
@@ -237,13 +287,13 @@ module tks_fault_mgr
     unique case (backup_state_q)
       BackupIdle: begin
         if (backup_start) begin
-          backup_pulse_d = backup_pulse_i;
-          if (backup_delay_i != '0) begin
+          backup_pulse_d = mon_copy_q.backup_pulse;
+          if (mon_copy_q.backup_delay != '0) begin
             backup_state_d = BackupWait;
-            backup_count_d = backup_delay_i;
-          end else if (backup_pulse_i != '0) begin
+            backup_count_d = mon_copy_q.backup_delay;
+          end else if (mon_copy_q.backup_pulse != '0) begin
             backup_state_d = BackupPulse;
-            backup_count_d = {16'd0, backup_pulse_i};
+            backup_count_d = {16'd0, mon_copy_q.backup_pulse};
           end else begin
             backup_state_d = BackupDone;
           end
@@ -322,6 +372,12 @@ module tks_fault_mgr
               (backup_state_q == BackupWait) && !ref_lost_i |=> (backup_state_q == BackupIdle))
   `TKS_ASSERT(a_backup_pulse_kept, clk_i, rst_por_ni,
               (backup_state_q == BackupPulse) && (backup_count_q > 32'd1) |=> backup_req_q)
+  `TKS_ASSERT(a_copy_held, clk_i, rst_por_ni, mon_hold_q && !mon_locked_i |=> $stable(mon_copy_q))
+  `TKS_ASSERT(a_copy_hold_from_reset, clk_i, rst_por_ni,
+              sys_up_q && !rst_ni |=> mon_hold_q && $stable(mon_copy_q))
+  `TKS_ASSERT(a_copy_follows, clk_i, rst_por_ni, !mon_hold_d |=> mon_copy_q == $past(mon_live))
+  `TKS_ASSERT(a_copy_hold_ends, clk_i, rst_por_ni,
+              mon_hold_q && mon_locked_i && rst_ni |=> !mon_hold_q)
   `TKS_ASSERT(a_readback_quiet_in_reset, clk_i, rst_por_ni, !rst_ni |-> !readback_q)
   `TKS_ASSERT_KNOWN(a_pins_known, clk_i, rst_pin_ni, {brake_q, chain_q, nmi_q})
 

@@ -238,6 +238,20 @@ package tks_pkg;
     logic [15:0] backup_pulse;
   } mon_cfg_t;
 
+  // Monitor copies read by the reference clock meter and backup timer
+  typedef struct packed {
+    logic [15:0] interval;
+    logic [15:0] min_count;
+    logic [15:0] max_count;
+    logic [7:0]  miss_limit;
+  } refclk_cfg_t;
+
+  typedef struct packed {
+    refclk_cfg_t refclk;
+    logic [31:0] backup_delay;
+    logic [15:0] backup_pulse;
+  } mon_copy_t;
+
   typedef struct packed {
     logic [PrescaleW-1:0] prescale;
     logic [TickW-1:0]     open_ticks;

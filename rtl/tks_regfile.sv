@@ -60,7 +60,8 @@ module tks_regfile
     input  logic           [          1:0] fb_chain_i,
     output logic                           crc_fault_o,
     output logic                           zone_fault_o,
-    output logic                           sys_ready_o
+    output logic                           sys_ready_o,
+    output logic                           mon_locked_o
 );
 
   // ==========================================================================
@@ -631,7 +632,8 @@ module tks_regfile
     end
   end
 
-  assign sys_ready_o = sys_ready_q;
+  assign sys_ready_o  = sys_ready_q;
+  assign mon_locked_o = lock_q[SysLockMon];
 
   // ==========================================================================
   // Read data

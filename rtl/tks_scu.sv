@@ -127,6 +127,8 @@ module tks_scu
   enc_cfg_t       enc_cfg       [2];
   motion_cfg_t    motion_cfg;
   mon_cfg_t       mon_cfg;
+  refclk_cfg_t    refclk_cfg;
+  logic           mon_locked;
   motion_cmd_t    motion_cmd;
   motion_status_t motion_status;
   logic [31:0]    zone_center;
@@ -211,7 +213,8 @@ module tks_scu
     .fb_chain_i      (chain_fb_sync),
     .crc_fault_o     (sys_crc_fault),
     .zone_fault_o    (zone_fault),
-    .sys_ready_o     (sys_ready)
+    .sys_ready_o     (sys_ready),
+    .mon_locked_o    (mon_locked)
   );
 
   ref_req_t ref_req;
@@ -423,10 +426,10 @@ module tks_scu
     .clk_i        (clk_sys_i),
     .rst_ni       (rst_por_sys_n),
     .gray_i       (ref_gray),
-    .interval_i   (mon_cfg.refclk_interval),
-    .min_count_i  ({4'h0, mon_cfg.refclk_min}),
-    .max_count_i  ({4'h0, mon_cfg.refclk_max}),
-    .miss_limit_i (mon_cfg.refclk_miss),
+    .interval_i   (refclk_cfg.interval),
+    .min_count_i  ({4'h0, refclk_cfg.min_count}),
+    .max_count_i  ({4'h0, refclk_cfg.max_count}),
+    .miss_limit_i (refclk_cfg.miss_limit),
     .range_fault_o(refclk_range_fault),
     .miss_fault_o (refclk_miss_fault)
   );
@@ -473,13 +476,13 @@ module tks_scu
     .armed_i       (armed_sync),
     .stage_i       (stage_sync),
     .drive_cmd_i   (drive_cmd_ready),
-    .settle_i      (mon_cfg.settle),
+    .mon_cfg_i     (mon_cfg),
+    .mon_locked_i  (mon_locked),
     .fb_brake_i    (brake_fb_sync),
     .fb_chain_i    (chain_fb_sync),
     .nmi_clear_i   (nmi_clear),
     .ref_lost_i    (refclk_bad),
-    .backup_delay_i(mon_cfg.backup_delay),
-    .backup_pulse_i(mon_cfg.backup_pulse),
+    .refclk_cfg_o  (refclk_cfg),
     .brake_o       (brake_sys),
     .chain_o       (chain_sys),
     .record_o      (sys_record),
