@@ -32,7 +32,7 @@ SymbiYosys jobs in formal/.
 4  Motor and governor angles compared modulo one   High     Positions compared through a programmed      test_ratio_creep_and_align,
    turn diverge within millimetres                          ratio and offset, ALIGN at standstill        test_injected_disagreement_trips (default and
                                                                                                          HAS_ENC1 = 0), test_same_encoder_random_pairs
-5  A CRC pass straddling the last configuration   Medium   Any write to a covered word, the reference   test_configure_lock_arm_back_to_back,
+5  A CRC pass straddling the last configuration    Medium   Any write to a covered word, the reference   test_configure_lock_arm_back_to_back,
    write completes with an old word after lock              or the lock restarts the pass, and only a    test_latency_system_config_upset,
    and latches a false CRC cause                            pass started after it counts                 test_latency_reference_config_upset
 6  Encoder 0 stops at speed and the unwrap folds   High     Referenced flag lost on stale, amplitude     test_stale_gap_then_resume
@@ -42,9 +42,11 @@ SymbiYosys jobs in formal/.
 7  A short system reset between serving a          High     Tagged toggle bridge, at most once,          test_system_reset_in_each_bridge_phase,
    request and its acknowledge lets the next                refusal until back in step, sticky late      test_reference_clock_stopped_in_each_bridge_phase,
    access complete with the old response                    completion, reads without side effects       test_system_reset_around_kick_in_stage_two
-8  Normalization, negation of -2^(W-1) and the     High     Two integer guard bits on x/y, closed        test_atan2_unit (directed corners, both
-   CORDIC gain overflow one guard bit, and the              intervals or saturation in the diverse       channels, every width), test_corners,
-   diverse channel reaches r = 2 and z = 1                  channel                                      test_top_level_corners
+8  Normalization, negation of -2^(W-1) and the     High     Two integer guard bits on x/y. In the        test_atan2_unit (directed corners, both
+   CORDIC gain overflow one guard bit, and the              diverse channel r carries an integer bit     channels, every width), test_corners,
+   diverse channel reaches r = 2 and z = 1                  and its tables cover the closed intervals.   test_top_level_corners,
+                                                            z never exceeds 1, so it is not saturated    test_quotient_never_above_one,
+                                                            (Review of the Landed RTL, case 3)           test_reciprocal_two_reach
 9  Clock loss reaches the pins in about 93 and 61  High     Missing-edge detector in each direction      test_latency_reference_clock_stopped,
    cycles through the windowed meters                                                                    test_latency_system_clock_stopped
 10 A configuration upset is found only after a     High     Latency counted from port or injected        test_latency_system_config_upset,
@@ -136,4 +138,40 @@ was found by a top-level test and is kept here with the others.
    synchronized armed level is still high for a             system-ready level
    few reference cycles, and a command write
    re-energizes the pins
+== =============================================== ======== ============================================ ==============================================
+
+Review of the Landed RTL
+========================
+
+The RTL and tests of the complete block were read against the datasheet. The
+findings, their fixes and the tests that cover them are listed below.
+
+== =============================================== ======== ============================================ ==============================================
+#  Failing case                                    Severity Fix                                          Test or run
+== =============================================== ======== ============================================ ==============================================
+1  After 2^32 window starts the sequence number    High     The first-window state is a flag of its      test_sequence_wrap, formal job tks_chal_resp
+   is zero again and was taken as "no window                own. SEQUENCE counts modulo 2^32 and the     (prove mode, every counter value),
+   yet". No kick is valid in that window and the            window with sequence 0 is an ordinary        formal job tks_chal_resp_wrap (cover)
+   next has no previous token (about 8 days at              window
+   PRESCALE 255 with 16-tick windows)
+2  A system reset while clk_ref is stopped         High     The meter and the backup timer read copies   test_system_reset_never_delays_backup_reset
+   returns the meter limits to their defaults,              of the monitor limits that hold from a
+   drops the missing-edge condition for a few               system reset until the MON lock is set
+   cycles and restarts the backup timer with                again
+   BACKUP_DELAY = 2^32 - 1
+3  The diverse channel has no elaboration-time     Medium   Budget split as in the reference article     test_error_budget (every W from 10 to 24),
+   error bound, and its quotient saturation can             and asserted below one ulp at elaboration.   test_quotient_never_above_one,
+   never be reached                                         A sweep of every normalized a shows z <= 1,  test_reciprocal_two_reach
+                                                            so the saturation was removed and the bound
+                                                            is asserted
+4  The stretch of a rst_sys_ni pulse while         Medium   None needed in the RTL                       test_reset_stretch_while_clock_stopped
+   clk_sys is stopped is covered by no test
+5  The top-level tests are directed, with random   Medium   Constrained-random test on fixed seeds with  test_random (tb_random), event counts among
+   phases and values only                                   the model as the only source of expected     the cover points of make coverage
+                                                            values
+6  CI takes about 27 minutes on eight cores and    Low      Each Verilator configuration is built once   .ci/run timed on eight cores and on two
+   would not fit two cores                                  and shared, and the compile cost is cut      (README)
+7  Coverage figures come from a hand-written       Low      verilator_coverage and lcov give the         make coverage
+   parser, its waivers are tied to line numbers,            figures, waivers are anchored to source
+   and assertion labels follow two schemes                  text, one label scheme
 == =============================================== ======== ============================================ ==============================================
