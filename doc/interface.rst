@@ -763,8 +763,9 @@ exactly ESC_DELAY * (PRESCALE + 1) reference cycles after the entry edge, and
 sys_rst_req_o is high from that edge for exactly RST_PULSE * (PRESCALE + 1)
 reference cycles, after which the state is HALTED. ESC_TIMER reads the ticks
 since the entry edge. It counts through STAGE1, STAGE2 and HALTED, saturates
-at 2^32 - 1 and holds in SAFE and ARMED until the next entry. A system reset
-during STAGE1 leaves the timer running.
+at 2^32 - 1 and holds in SAFE and ARMED until the next entry. A tick at the
+edge that performs a recovery is still counted. A system reset during STAGE1
+leaves the timer running.
 
 Recovery
 --------
@@ -802,7 +803,8 @@ never records a readback cause.
 
 nmi_o rises when the synchronized stage level rises, which follows entry to
 stage one from either domain. It stays high until a write of one to NMI or a
-system reset.
+system reset. A system reset during stage one clears it, and it rises again
+only at the next entry to stage one.
 
 Loss of the Reference Clock
 ---------------------------
