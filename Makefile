@@ -14,7 +14,11 @@ BUILDS := 18-1-1-1 18-0-1-1 18-1-0-1 18-1-1-0 18-0-0-1 18-0-1-0 18-1-0-0 18-0-0-
 export TKS_BUILD := $(BUILD)
 export JOBS
 
-.PHONY: all ci lint elab test coverage latency formal mutants synth pnr clean
+# Every Verilator build shares one compiler cache, so the runtime library and
+# unchanged model files are compiled once per run.
+export CCACHE_DIR ?= $(BUILD)/ccache
+
+.PHONY: all ci lint elab test coverage latency formal mutants synth pnr gls clean
 
 all: ci
 
@@ -27,10 +31,10 @@ ci: lint elab coverage latency formal mutants
 # -----------------------------------------------------------------------------
 
 lint:
-	@for b in $(BUILDS); do scripts/lint.sh $$b || exit 1; done
+	@printf '%s\n' $(BUILDS) | xargs -P $(JOBS) -n 1 scripts/lint.sh
 
 elab:
-	@for b in $(BUILDS); do scripts/elab.sh $$b || exit 1; done
+	@printf '%s\n' $(BUILDS) | xargs -P $(JOBS) -n 1 scripts/elab.sh
 
 # -----------------------------------------------------------------------------
 # Simulation
@@ -66,6 +70,10 @@ synth:
 
 pnr:
 	scripts/pnr.sh
+
+# Gate-level run of the flat netlist, slow, so it stays out of ci
+gls:
+	scripts/gls.sh
 
 clean:
 	rm -rf $(BUILD)

@@ -3,7 +3,11 @@
 # =============================================================================
 
 import fcntl
+import hashlib
 import os
+import shutil
+import subprocess
+from importlib import metadata
 from pathlib import Path
 
 from cocotb_tools.check_results import get_results
@@ -13,6 +17,11 @@ REPO = Path(__file__).resolve().parents[1]
 # Mutation runs point this at a patched copy of the sources
 SRC_ROOT = Path(os.environ.get("TKS_SRC_ROOT", REPO))
 BUILD_ROOT = Path(os.environ.get("TKS_BUILD", REPO / "build"))
+
+# C++ optimization of the model and of the Verilator runtime. The model is
+# not built at -O0, which compiles faster but simulates over three times slower.
+OPT_MODEL = os.environ.get("TKS_OPT_MODEL", "-O1")
+OPT_RUNTIME = "-Os"
 
 
 def read_filelist(name):
@@ -29,6 +38,66 @@ def read_filelist(name):
             files.append(str(SRC_ROOT / line))
     return files
 
+
+# -----------------------------------------------------------------------------
+# Build
+# -----------------------------------------------------------------------------
+
+def fingerprint(toplevel, sources, includes, parameters, build_args):
+    """Hash of everything a build depends on, kept in build.ok."""
+    digest = hashlib.sha256()
+    version = subprocess.run(["verilator", "--version"], capture_output=True, text=True,
+                             check=True).stdout
+    for item in (version, metadata.version("cocotb"), toplevel, OPT_MODEL, OPT_RUNTIME, *build_args,
+                 *(f"{name}={value}" for name, value in sorted(parameters.items()))):
+        digest.update(item.encode() + b"\0")
+    files = [Path(source) for source in sources]
+    for folder in includes:
+        files += sorted(path for path in Path(folder).iterdir() if path.is_file())
+    for path in files:
+        digest.update(str(path).encode() + b"\0" + path.read_bytes() + b"\0")
+    return digest.hexdigest()
+
+
+def build(runner, toplevel, sources, parameters, build_args, build_dir):
+    """Verilate and compile unless build.ok holds the same fingerprint."""
+    includes = [str(SRC_ROOT / "rtl")]
+    stamp = fingerprint(toplevel, sources, includes, parameters, build_args)
+    done = build_dir / "build.ok"
+    if done.exists() and done.read_text() == stamp and (build_dir / toplevel).exists():
+        done.touch()
+        return
+
+    # The runner's make call takes variables from MAKEFLAGS and the object
+    # cache from the environment, so both are set for the build only.
+    saved = {name: os.environ.get(name) for name in ("MAKEFLAGS", "OBJCACHE", "CCACHE_DIR")}
+    os.environ["MAKEFLAGS"] = f"OPT_FAST={OPT_MODEL} OPT_SLOW=-O0 OPT_GLOBAL={OPT_RUNTIME}"
+    if shutil.which("ccache"):
+        os.environ["OBJCACHE"] = "ccache"
+        os.environ.setdefault("CCACHE_DIR", str(BUILD_ROOT / "ccache"))
+    done.unlink(missing_ok=True)
+    try:
+        runner.build(
+            sources=sources,
+            includes=includes,
+            hdl_toplevel=toplevel,
+            parameters=parameters,
+            build_args=build_args,
+            build_dir=build_dir,
+            timescale=("1ps", "1ps"),
+        )
+    finally:
+        for name, value in saved.items():
+            if value is None:
+                os.environ.pop(name, None)
+            else:
+                os.environ[name] = value
+    done.write_text(stamp)
+
+
+# -----------------------------------------------------------------------------
+# Run
+# -----------------------------------------------------------------------------
 
 def run(toplevel, sources, test_module, build_name, parameters=None,
         testcase=None, seed=12345, test_dir=None, extra_args=()):
@@ -47,27 +116,25 @@ def run(toplevel, sources, test_module, build_name, parameters=None,
         "-O2",
         *extra_args,
     ]
+    # Toggle points are left out because no report reads them, and they
+    # double the size of the model.
     if coverage:
-        build_args += ["--coverage-line", "--coverage-toggle", "--coverage-user"]
+        build_args += ["--coverage-line", "--coverage-user"]
     runner = get_runner("verilator")
     build_dir.mkdir(parents=True, exist_ok=True)
+
     # Parallel test processes share one build per configuration
     with open(build_dir / ".build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        (build_dir / "build.ok").unlink(missing_ok=True)
-        runner.build(
-            sources=sources,
-            includes=[str(SRC_ROOT / "rtl")],
-            hdl_toplevel=toplevel,
-            parameters=parameters,
-            build_args=build_args,
-            build_dir=build_dir,
-            timescale=("1ps", "1ps"),
-        )
-        (build_dir / "build.ok").touch()
+        build(runner, toplevel, sources, parameters, build_args, build_dir)
+
+    # The language is named because a runner that skipped its build cannot
+    # infer it from the sources.
     results = runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
+        hdl_toplevel_lang="verilog",
+        parameters=parameters,
         testcase=testcase,
         seed=seed,
         build_dir=build_dir,

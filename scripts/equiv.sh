@@ -57,8 +57,12 @@ if rename:
 PYTHON
 }
 
-status=0
-for proof in "${proofs[@]}"; do
+# -----------------------------------------------------------------------------
+# Proofs, each eqy with two workers, up to JOBS / 2 at a time
+# -----------------------------------------------------------------------------
+
+prove() {
+  local proof=$1 name id work start result
   name=$(basename "$proof")
   id=${name#mutant_}
   id=${id%%[._]*}
@@ -84,12 +88,36 @@ for proof in "${proofs[@]}"; do
       result=$(awk '{print $1}' "$work/sby/status" 2> /dev/null || echo ERROR)
       ;;
   esac
+  echo "${result:-ERROR} $(($(date +%s) - start))" > "$out/m$id.result"
+}
 
-  seconds=$(($(date +%s) - start))
+slots=$(( ${JOBS:-$(nproc)} / 2 ))
+[ "$slots" -ge 1 ] || slots=1
+for proof in "${proofs[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$slots" ]; do
+    wait -n || true
+  done
+  name=$(basename "$proof")
+  id=${name#mutant_}
+  rm -f "$out/m${id%%[._]*}.result"
+  prove "$proof" > "$out/m${id%%[._]*}.prepare.log" 2>&1 &
+done
+wait
+
+# -----------------------------------------------------------------------------
+# Results
+# -----------------------------------------------------------------------------
+
+status=0
+for proof in "${proofs[@]}"; do
+  name=$(basename "$proof")
+  id=${name#mutant_}
+  id=${id%%[._]*}
+  read -r result seconds 2> /dev/null < "$out/m$id.result" || { result=ERROR; seconds=0; }
   if [ "$result" = "PASS" ]; then
     echo "equiv: mutant $id PASS (${seconds} s)"
   else
-    echo "equiv: mutant $id ${result:-ERROR} (${seconds} s), see $work/run.log" >&2
+    echo "equiv: mutant $id ${result} (${seconds} s), see $out/m$id/run.log and $out/m$id.prepare.log" >&2
     status=1
   fi
 done

@@ -10,13 +10,41 @@ out="${TKS_BUILD:-build}/formal"
 mkdir -p "$out"
 
 shopt -s nullglob
-jobs=(formal/*.sby)
-[ "${#jobs[@]}" -gt 0 ] || { echo "formal: no proofs found" >&2; exit 1; }
+proofs=(formal/*.sby)
+[ "${#proofs[@]}" -gt 0 ] || { echo "formal: no proofs found" >&2; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Proofs, up to JOBS at a time
+# -----------------------------------------------------------------------------
+
+prove() {
+  local name
+  name=$(basename "$1" .sby)
+  rm -f "$out/$name.result"
+  if sby -f -d "$out/$name" "$1" > "$out/$name.log" 2>&1 && grep -q "DONE (PASS" "$out/$name.log"; then
+    echo PASS > "$out/$name.result"
+  else
+    echo FAILED > "$out/$name.result"
+  fi
+}
+
+for proof in "${proofs[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "${JOBS:-$(nproc)}" ]; do
+    wait -n || true
+  done
+  prove "$proof" &
+done
+wait
+
+# -----------------------------------------------------------------------------
+# Results
+# -----------------------------------------------------------------------------
 
 status=0
-for job in "${jobs[@]}"; do
-  name=$(basename "$job" .sby)
-  if sby -f -d "$out/$name" "$job" > "$out/$name.log" 2>&1 && grep -q "DONE (PASS" "$out/$name.log"; then
+for proof in "${proofs[@]}"; do
+  name=$(basename "$proof" .sby)
+  result=$(cat "$out/$name.result" 2> /dev/null || echo FAILED)
+  if [ "$result" = PASS ]; then
     echo "formal: $name PASS"
   else
     echo "formal: $name FAILED, see $out/$name.log" >&2

@@ -32,6 +32,9 @@ def main(build):
         raise SystemExit("latency: no latency lines found")
     for name, (cycles, limit) in sorted(worst.items()):
         print(f"{name:<44} {cycles:>4} cycles  limit {limit}  {'ok' if cycles <= limit else 'OVER'}")
+    over = [name for name, (cycles, limit) in worst.items() if cycles > limit]
+    if over:
+        raise SystemExit(f"latency: {len(over)} paths over their limit")
 
 
 if __name__ == "__main__":
