@@ -9,7 +9,7 @@ repo=$PWD
 build=${TKS_BUILD:-$repo/build}
 out=$build/coverage
 sim=$out/sim
-jobs=${JOBS:-4}
+jobs=${JOBS:-$(nproc)}
 
 case "${1:-}" in
     "")            run_suite=1 ;;
@@ -17,7 +17,7 @@ case "${1:-}" in
     *)             echo "usage: scripts/coverage.sh [--report-only]" >&2; exit 2 ;;
 esac
 
-for tool in verilator verilator_coverage python3; do
+for tool in verilator verilator_coverage lcov python3; do
     command -v "$tool" > /dev/null || { echo "coverage: $tool not found" >&2; exit 1; }
 done
 
@@ -29,8 +29,8 @@ done
 # is removed first because a test that fails early writes none.
 if [ "$run_suite" = 1 ]; then
     mkdir -p "$sim"
-    find "$sim" -name 'coverage*.dat' -delete
-    rm -f "$out"/merged.dat "$out"/coverage.info "$out"/pytest.* "$out"/rtl.*
+    find "$sim" \( -name 'coverage*.dat' -o -name random_events.json \) -delete
+    rm -f "$out"/merged.dat "$out"/*.info "$out"/pytest.* "$out"/rtl.*
     sha1sum rtl/* > "$out/rtl.before"
 
     start=$(date +%s)
@@ -51,8 +51,8 @@ if [ "$status" -gt 1 ]; then
     exit 1
 fi
 
-# Each test item rebuilds its model, so an RTL edit during the suite leaves
-# data from two versions of a file with lines that no longer match.
+# A build is redone when its sources change, so an RTL edit during the suite
+# leaves data from two versions of a file with lines that no longer match.
 for fingerprint in "$out/rtl.before" "$out/rtl.after"; do
     [ -f "$fingerprint" ] || { echo "coverage: $fingerprint missing" >&2; exit 1; }
 done
@@ -82,8 +82,9 @@ done < <(find "$sim" -name build.ok -newer "$out/rtl.before" | sort)
 verilator_coverage --write "$out/merged.dat" "${data[@]}"
 
 # The filter takes a single wildcard, and '*n*' keeps the line and branch
-# types while dropping toggle and user points.
+# types while dropping the user points, which go to a file of their own.
 verilator_coverage --filter-type '*n*' --write-info "$out/coverage.info" "$out/merged.dat"
+verilator_coverage --filter-type user --write-info "$out/user.info" "$out/merged.dat"
 
 # -----------------------------------------------------------------------------
 # Report
@@ -92,11 +93,12 @@ verilator_coverage --filter-type '*n*' --write-info "$out/coverage.info" "$out/m
 echo "coverage: merged ${#data[@]} data files"
 report=0
 python3 scripts/coverage_report.py \
-    --data "$out/merged.dat" \
+    --info "$out/coverage.info" \
+    --user "$out/user.info" \
     --rtl "$repo/rtl" \
     --waivers dv/coverage_waivers.txt \
-    --holes "$out/holes.txt" \
-    --changed $changed || report=$?
+    --events "$sim" \
+    --work "$out/report" || report=$?
 
 if [ "$status" -ne 0 ]; then
     echo "coverage: figures exclude what the failing tests did not reach" >&2

@@ -1,30 +1,24 @@
 #!/usr/bin/env python3
 # =============================================================================
-# coverage_report.py : RTL line, branch and cover point figures
+# coverage_report.py : RTL coverage figures from lcov, waivers, cover points
 # =============================================================================
 
 import argparse
-import os
+import json
 import re
+import shutil
+import subprocess
 import sys
 from collections import defaultdict
 from pathlib import Path
 
-TARGET = 90.0
-LARGEST_HOLES = 15
-ALLOW_VARIABLE = "TKS_COVERAGE_ALLOW_MISS"
-
-HEADER = "# SystemC::Coverage-3"
-RECORD = re.compile(r"C '(?P<key>[^']*)' (?P<count>\d+)")
-SPAN_ITEM = re.compile(r"(\d+)(?:-(\d+))?")
-WAIVER = re.compile(r"(?P<file>[\w.]+):(?P<line>\d+)\s+#\s*(?P<reason>\S.*)")
-
-# Arms of if, case and ?: statements, by point type and comment
-ARMS = {
-    "line": {"if", "else", "elsif", "case"},
-    "branch": {"if", "else", "cond_then", "cond_else"},
-}
-BLOCKS = {"block"}
+TARGET = 90
+WAIVER = re.compile(r'(?P<file>[\w.]+)\s+"(?P<first>[^"]+)"(?:\s+to\s+"(?P<last>[^"]+)")?'
+                    r'\s+#\s*(?P<reason>\S.*)')
+SUMMARY = re.compile(r"^\s*(?P<kind>lines|branches)\.+:\s*(?P<percent>[\d.]+)% "
+                     r"\((?P<hit>\d+) of (?P<total>\d+) ", re.MULTILINE)
+COVER = re.compile(r"`TKS_COVER\(\s*(\w+)")
+COVER_LOOKBACK = 5
 
 
 class CoverageError(Exception):
@@ -35,242 +29,197 @@ class CoverageError(Exception):
 # Input
 # -----------------------------------------------------------------------------
 
-def span_lines(text, where):
-    lines = set()
-    for item in text.split(","):
-        match = SPAN_ITEM.fullmatch(item)
-        if not match:
-            raise CoverageError(f"{where}: bad line span '{text}'")
-        first = int(match[1])
-        last = int(match[2] or first)
-        lines.update(range(first, last + 1))
-    return lines
-
-
-def read_points(path):
-    """Points of a Verilator .dat file, as (fields, count)."""
-    points = []
-    with open(path) as data:
-        for number, raw in enumerate(data, 1):
-            raw = raw.rstrip("\n")
-            where = f"{path}:{number}"
-            if number == 1:
-                if raw != HEADER:
-                    raise CoverageError(f"{where}: not a Verilator coverage file")
-                continue
-            match = RECORD.fullmatch(raw)
-            if not match:
-                raise CoverageError(f"{where}: cannot parse '{raw[:60]}'")
-            fields = {}
-            for item in match["key"].split("\x01")[1:]:
-                name, separator, value = item.partition("\x02")
-                if not separator:
-                    raise CoverageError(f"{where}: bad field '{item}'")
-                fields[name] = value
-            for name in ("f", "l", "t", "o"):
-                if name not in fields:
-                    raise CoverageError(f"{where}: point without field '{name}'")
-            if not fields["l"].isdigit():
-                raise CoverageError(f"{where}: bad line number '{fields['l']}'")
-            fields["where"] = where
-            points.append((fields, int(match["count"])))
-    if not points:
-        raise CoverageError(f"{path}: no coverage points")
+def read_info(path):
+    """Line and branch points of an lcov file, as {source: {line: [counts]}}."""
+    points = defaultdict(lambda: defaultdict(list))
+    source = None
+    for raw in Path(path).read_text().splitlines():
+        tag, _, value = raw.partition(":")
+        if tag == "SF":
+            source = Path(value).name
+        elif tag == "DA":
+            line, count = value.split(",")[:2]
+            points[source][int(line)].append(int(count))
+        elif tag == "BRDA":
+            line, _, _, count = value.split(",")
+            points[source][int(line)].append(0 if count == "-" else int(count))
     return points
 
 
-def read_waivers(path):
-    """Waived (file, line) pairs with their reasons."""
-    waivers = {}
+def read_waivers(path, rtl):
+    """Waived spans as (file, first, last, reason), checked against the RTL."""
+    waivers = []
     for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
         text = raw.strip()
         if not text or text.startswith("#"):
             continue
+        where = f"{path}:{number}"
         match = WAIVER.fullmatch(text)
         if not match:
-            raise CoverageError(f"{path}:{number}: expected 'file.sv:line  # reason'")
-        entry = (match["file"], int(match["line"]))
-        if entry in waivers:
-            raise CoverageError(f"{path}:{number}: {entry[0]}:{entry[1]} is waived twice")
-        waivers[entry] = match["reason"]
+            raise CoverageError(f'{where}: expected \'file "first text" [to "last text"]  # reason\'')
+        source = rtl / match["file"]
+        if not source.is_file():
+            raise CoverageError(f"{where}: no file {source}")
+        lines = source.read_text().splitlines()
+        starts = [index for index, line in enumerate(lines, 1) if match["first"] in line]
+        if len(starts) != 1:
+            raise CoverageError(f'{where}: "{match["first"]}" is on {len(starts)} lines of '
+                                f'{match["file"]}, expected exactly one')
+        first = last = starts[0]
+        if match["last"]:
+            ends = [index for index, line in enumerate(lines[first:], first + 1)
+                    if match["last"] in line]
+            if not ends:
+                raise CoverageError(f'{where}: no "{match["last"]}" after line {first}')
+            last = ends[0]
+        waivers.append((match["file"], first, last, match["reason"], where))
+
+    spans = sorted(waivers)
+    for before, after in zip(spans, spans[1:]):
+        if before[0] == after[0] and after[1] <= before[2]:
+            raise CoverageError(f"{after[4]}: overlaps the waiver at {before[4]}")
     return waivers
 
 
-# -----------------------------------------------------------------------------
-# Sorting of points
-# -----------------------------------------------------------------------------
-
-class SourceFile:
-    def __init__(self, name):
-        self.name = name
-        self.lines = defaultdict(int)
-        self.arms = defaultdict(int)
-        self.covers = defaultdict(int)
-        self.waived_lines = set()
-        self.waived_arms = set()
-
-
-def collect(points, rtl):
-    """Point counts per RTL file, summed over instances and builds."""
-    files = {}
-    for fields, count in points:
-        source = Path(fields["f"])
-        if source.parent.resolve() != rtl:
-            continue
-        record = files.setdefault(source.name, SourceFile(source.name))
-        kind = fields["t"]
-        comment = fields["o"]
-        line = int(fields["l"])
-        arm = (line, fields.get("n", ""), kind, comment)
-
-        if kind == "toggle":
-            continue
-        if kind == "user":
-            record.covers[(line, comment)] += count
-            continue
-        if kind not in ARMS:
-            raise CoverageError(f"{fields['where']}: unknown point type '{kind}'")
-        if comment in ARMS[kind]:
-            record.arms[arm] += count
-        elif not (kind == "line" and comment in BLOCKS):
-            raise CoverageError(f"{fields['where']}: unknown {kind} point '{comment}'")
-
-        covered = span_lines(fields["S"], fields["where"]) if "S" in fields else {line}
-        for number in covered:
-            record.lines[number] = max(record.lines[number], count)
-    return files
-
-
-def apply_waivers(files, waivers):
-    for name, line in waivers:
-        record = files.get(name, SourceFile(name))
-        arms = [arm for arm in record.arms if arm[0] == line]
-        if line not in record.lines and not arms:
-            raise CoverageError(f"waiver {name}:{line} matches no line or branch point")
-        if line in record.lines:
-            del record.lines[line]
-            record.waived_lines.add(line)
-        for arm in arms:
-            del record.arms[arm]
-            record.waived_arms.add(arm)
+def read_events(root):
+    """Random test event counts, summed over every random_events.json."""
+    files = sorted(Path(root).rglob("random_events.json"))
+    if not files:
+        raise CoverageError(f"no random_events.json under {root}")
+    totals = defaultdict(int)
+    for path in files:
+        try:
+            record = json.loads(path.read_text())
+            for name, count in record["events"].items():
+                totals[name] += int(count)
+        except (ValueError, KeyError, TypeError, AttributeError) as error:
+            raise CoverageError(f"{path}: not a random event record ({error})") from error
+    if not totals:
+        raise CoverageError(f"no events in {len(files)} random_events.json files")
+    return files, totals
 
 
 # -----------------------------------------------------------------------------
-# Holes
+# Exclusions
 # -----------------------------------------------------------------------------
 
-def holes(record):
-    """Runs of lines with a missed line or arm, lines without points ignored."""
-    missed_arms = defaultdict(int)
-    for (line, _, _, _), count in record.arms.items():
-        if count == 0:
-            missed_arms[line] += 1
-    runs = []
-    current = None
-    for line in sorted(set(record.lines) | set(missed_arms)):
-        missed = record.lines.get(line, 1) == 0 or line in missed_arms
-        if not missed:
-            current = None
+def marked_sources(rtl, waivers, folder):
+    """Copies of the RTL with lcov exclusion markers on the waived spans."""
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    marks = defaultdict(dict)
+    for name, first, last, _, _ in waivers:
+        if first == last:
+            marks[name][first] = "LCOV_EXCL_LINE"
+        else:
+            marks[name][first] = "LCOV_EXCL_START"
+            marks[name][last] = "LCOV_EXCL_STOP"
+    for source in rtl.iterdir():
+        if not source.is_file():
             continue
-        if current is None:
-            current = {"file": record.name, "first": line, "lines": 0, "arms": 0}
-            runs.append(current)
-        current["last"] = line
-        current["lines"] += record.lines.get(line, 1) == 0
-        current["arms"] += missed_arms.get(line, 0)
-    return runs
+        lines = source.read_text().splitlines()
+        for line, marker in marks[source.name].items():
+            lines[line - 1] += f"  // {marker}"
+        (folder / source.name).write_text("".join(line + "\n" for line in lines))
+
+
+def lcov(*args):
+    result = subprocess.run(["lcov", "--branch-coverage", *args], capture_output=True, text=True)
+    return result.returncode, result.stdout + result.stderr
 
 
 # -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
 
-def percent(hit, total):
-    return 100.0 * hit / total if total else 100.0
-
-
-def figure(hit, total):
-    return f"{hit:5d}/{total:<5d} {percent(hit, total):5.1f}%"
-
-
-def report(files, rtl, hole_file, changed):
-    names = sorted(set(files) | {path.name for path in rtl.glob("*.sv")})
-    totals = [0] * 6
-    print(f"{'file':24s} {'lines':>18s}  {'branches':>18s}  {'cover points':>13s}")
-    for name in names:
-        record = files.get(name, SourceFile(name))
-        counts = [
-            sum(count > 0 for count in record.lines.values()), len(record.lines),
-            sum(count > 0 for count in record.arms.values()), len(record.arms),
-            sum(count > 0 for count in record.covers.values()), len(record.covers),
-        ]
-        totals = [total + count for total, count in zip(totals, counts)]
-        if counts[1] + counts[3] + counts[5] == 0:
-            state = "all waived" if record.waived_lines or record.waived_arms else "no points"
-            print(f"{name:24s} {state:>18s}")
-            continue
-        note = "  changed during the suite" if name in changed else ""
-        print(f"{name:24s} {figure(*counts[0:2])}  {figure(*counts[2:4])}  "
-              f"{counts[4]:5d}/{counts[5]:<5d}{note}")
-    print(f"{'total':24s} {figure(*totals[0:2])}  {figure(*totals[2:4])}  "
-          f"{totals[4]:5d}/{totals[5]:<5d}")
-
-    waived_lines = sum(len(record.waived_lines) for record in files.values())
-    waived_arms = sum(len(record.waived_arms) for record in files.values())
-    print(f"\nwaived: {waived_lines} lines, {waived_arms} branches")
-
-    missed_covers = [(name, line, label) for name, record in files.items()
-                     for (line, label), count in record.covers.items() if count == 0]
-    print(f"cover points hit: {totals[4]} of {totals[5]}")
-    for name, line, label in sorted(missed_covers):
-        print(f"  never hit: {name}:{line} {label}")
-
-    runs = [run for record in files.values() for run in holes(record)]
-    runs.sort(key=lambda run: (-(run["lines"] + run["arms"]), run["file"], run["first"]))
-    table = [f"{run['file']}:{run['first']}-{run['last']}  "
-             f"{run['lines']} lines, {run['arms']} branches" for run in runs]
-    if hole_file:
-        Path(hole_file).write_text("".join(row + "\n" for row in table))
-    print(f"\nlargest uncovered regions ({len(runs)} in all):")
-    for row in table[:LARGEST_HOLES]:
-        print(f"  {row}")
-    return percent(*totals[0:2]), percent(*totals[2:4]), totals
+def cover_points(user_info, rtl):
+    """Hit counts of the TKS_COVER points, named from the source text."""
+    points = []
+    for name, lines in sorted(read_info(user_info).items()):
+        text = (rtl / name).read_text().splitlines()
+        for line, counts in sorted(lines.items()):
+            label = f"line {line}"
+            for index in range(line - 1, max(line - 1 - COVER_LOOKBACK, -1), -1):
+                found = COVER.search(text[index])
+                if found:
+                    label = found[1]
+                    break
+            points.append((name, label, sum(counts)))
+    return points
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--data", required=True, help="merged Verilator .dat file")
+    parser.add_argument("--info", required=True, help="line and branch lcov file")
+    parser.add_argument("--user", required=True, help="cover point lcov file")
     parser.add_argument("--rtl", required=True, help="RTL source folder")
     parser.add_argument("--waivers", required=True)
-    parser.add_argument("--holes", help="file for the full list of uncovered regions")
-    parser.add_argument("--changed", nargs="*", default=[], help="files edited during the suite")
+    parser.add_argument("--events", required=True, help="folder searched for random_events.json")
+    parser.add_argument("--work", required=True, help="folder for marked sources and lcov files")
     args = parser.parse_args()
 
     rtl = Path(args.rtl).resolve()
+    work = Path(args.work).resolve()
+    failed = False
     try:
-        files = collect(read_points(args.data), rtl)
-        if not files:
-            raise CoverageError(f"no points from sources in {rtl}")
-        apply_waivers(files, read_waivers(args.waivers))
-    except (CoverageError, OSError) as error:
+        points = read_info(args.info)
+        if not points:
+            raise CoverageError(f"{args.info} holds no points")
+        waivers = read_waivers(args.waivers, rtl)
+
+        print("waivers:")
+        for name, first, last, reason, where in waivers:
+            waived = [count for line, counts in points[name].items() if first <= line <= last
+                      for count in counts]
+            if not waived:
+                raise CoverageError(f"{where}: {name}:{first}-{last} holds no line or branch point")
+            print(f"  {name}:{first}-{last}  {len(waived)} points, {sum(c > 0 for c in waived)} hit"
+                  f"  ({reason})")
+
+        # lcov applies its region filter only to C-like files, so the RTL
+        # extensions are declared as such.
+        marked_sources(rtl, waivers, work / "src")
+        filtered = work / "filtered.info"
+        status, output = lcov("--rc", "c_file_extensions=sv,svh", "--filter", "region,branch_region",
+                              "--substitute", f"s#^\\Q{rtl}/\\E#{work / 'src'}/#",
+                              "--add-tracefile", args.info, "--output-file", str(filtered))
+        if status != 0:
+            raise CoverageError(f"lcov could not apply the waivers:\n{output}")
+        status, output = lcov("--list", str(filtered))
+        print(output.split("Message summary")[0].rstrip())
+        status, output = lcov("--summary", str(filtered), "--fail-under-lines", str(TARGET),
+                              "--fail-under-branches", str(TARGET))
+        figures = {match["kind"]: match for match in SUMMARY.finditer(output)}
+        if set(figures) != {"lines", "branches"}:
+            raise CoverageError(f"no line and branch summary from lcov:\n{output}")
+        print("\nsummary after waivers (lcov --summary):")
+        for kind in ("lines", "branches"):
+            match = figures[kind]
+            print(f"  {kind:9s} {match['percent']:>5s}%  {match['hit']} of {match['total']}"
+                  f"  target {TARGET}%")
+        if status != 0:
+            print(f"coverage: below the {TARGET}% target", file=sys.stderr)
+            failed = True
+
+        print("\ncover points:")
+        covers = cover_points(args.user, rtl)
+        for name, label, count in covers:
+            print(f"  {name:24s} {label:28s} {count:>9d}{'' if count else '  never hit'}")
+        print(f"  {sum(count > 0 for _, _, count in covers)} of {len(covers)} hit")
+
+        files, events = read_events(args.events)
+        print(f"\nrandom test events ({len(files)} runs):")
+        for name, count in sorted(events.items()):
+            print(f"  {name:53s} {count:>9d}{'' if count else '  never seen'}")
+        missing = [name for name, count in events.items() if count == 0]
+        if missing:
+            print(f"coverage: random test events never seen: {' '.join(sorted(missing))}",
+                  file=sys.stderr)
+            failed = True
+    except (CoverageError, OSError, ValueError) as error:
         print(f"coverage: {error}", file=sys.stderr)
         return 1
-
-    line_percent, branch_percent, totals = report(files, rtl, args.holes, set(args.changed))
-    if totals[1] == 0 or totals[3] == 0:
-        print("coverage: no line or branch points in the RTL", file=sys.stderr)
-        return 1
-
-    print(f"\nline coverage {line_percent:.1f}%, branch coverage {branch_percent:.1f}%, "
-          f"target {TARGET:.0f}%")
-    if min(line_percent, branch_percent) >= TARGET:
-        return 0
-    print(f"coverage: below the {TARGET:.0f}% target with lines at {line_percent:.1f}% "
-          f"and branches at {branch_percent:.1f}%")
-    if os.environ.get(ALLOW_VARIABLE) == "1":
-        print(f"coverage below target (allowed by {ALLOW_VARIABLE})")
-        return 0
-    return 1
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
