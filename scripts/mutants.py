@@ -9,6 +9,10 @@ draw: picks lines with shuf (half control, half datapath) and appends rows to
 run:  applies each row whose unit is enabled to a copy of the sources and runs
       its catching test. A mutant is killed only when its build succeeded and
       the test failed. A build error or a wall-clock time-out is no kill.
+relocate: sets the line column of every row to where its old text is now.
+
+A row is found by its old text, the stripped line, and where that text occurs
+more than once the occurrence nearest the recorded line is taken.
 """
 
 import csv
@@ -132,15 +136,40 @@ def draw(count, tests):
     write_table(rows)
 
 
+def locate(row, lines):
+    """Index of the row's old text in lines, nearest the recorded line."""
+    recorded = int(row["line"]) - 1
+    found = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not found:
+        raise RuntimeError(f"mutant {row['id']}: text of {row['file']}:{row['line']} is gone")
+    return min(found, key=lambda index: (abs(index - recorded), index))
+
+
 def apply(row, root):
     path = root / row["file"]
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        raise RuntimeError(f"mutant {row['id']}: line {row['file']}:{row['line']} changed")
+    index = locate(row, lines)
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
+    return index + 1
+
+
+def relocate():
+    rows = read_table()
+    lost = 0
+    for row in rows:
+        try:
+            line = locate(row, (REPO / row["file"]).read_text().splitlines()) + 1
+        except RuntimeError as error:
+            print(error, file=sys.stderr)
+            lost += 1
+            continue
+        if line != int(row["line"]):
+            print(f"mutant {row['id']:>2} {row['file']}:{row['line']} moved to line {line}")
+            row["line"] = str(line)
+    write_table(rows)
+    return 1 if lost else 0
 
 
 def run_one(row):
@@ -148,8 +177,19 @@ def run_one(row):
     shutil.rmtree(work, ignore_errors=True)
     source = work / "src"
     shutil.copytree(REPO / "rtl", source / "rtl")
-    apply(row, source)
+    try:
+        line = apply(row, source)
+    except RuntimeError as error:
+        print(error, file=sys.stderr)
+        return "text-gone"
+    if line != int(row["line"]):
+        print(f"mutant {row['id']:>2} found at {row['file']}:{line}, "
+              f"table says {row['line']}", flush=True)
+
+    # Every mutant build shares one compiler cache, so only the model files
+    # that the mutation changed are compiled again.
     env = dict(os.environ, TKS_SRC_ROOT=str(source), TKS_BUILD=str(work / "build"))
+    env.setdefault("CCACHE_DIR", str(BUILD.parent / "ccache"))
     try:
         result = subprocess.run(
             [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]],
@@ -160,7 +200,10 @@ def run_one(row):
     built = any((work / "build").glob("*/build.ok"))
     if not built:
         return "build-error"
-    return "killed" if result.returncode != 0 else "survived"
+    # Exit status 1 is pytest's for failed tests, the others are errors
+    if result.returncode == 1:
+        return "killed"
+    return "survived" if result.returncode == 0 else f"pytest-status-{result.returncode}"
 
 
 def run(only_ci=True):
@@ -176,7 +219,7 @@ def run(only_ci=True):
     # Rows proved equivalent are checked by scripts/equiv.sh instead
     selected = [row for row in rows if (row["ci"] == "yes" or not only_ci)
                 and not row["waiver"].startswith("proved")]
-    jobs = int(os.environ.get("JOBS", "4"))
+    jobs = int(os.environ.get("JOBS") or len(os.sched_getaffinity(0)))
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         outcomes = list(pool.map(run_one, selected))
     for row, outcome in zip(selected, outcomes):
@@ -202,6 +245,8 @@ if __name__ == "__main__":
         draw(int(sys.argv[2]), unit_tests)
     elif command == "run":
         sys.exit(run(only_ci="--all" not in sys.argv))
+    elif command == "relocate":
+        sys.exit(relocate())
     else:
         print(f"mutants: unknown command {command}", file=sys.stderr)
         sys.exit(2)

@@ -4,8 +4,9 @@
 
 # Submodules are black boxes, which is sound because they are identical in
 # both designs and eqy proves equal inputs on each box. The escalation holds
-# the cause mask, so it stays elaborated. The CORDIC also stays elaborated
-# because read_slang cannot turn its real parameter into a box parameter.
+# the cause mask, so it stays elaborated. Both atan2 channels also stay
+# elaborated because read_slang cannot turn their real parameters into box
+# parameters.
 
 [gold]
 read_slang -D SYNTHESIS -I gold/rtl --top tks_scu \
@@ -18,7 +19,6 @@ read_slang -D SYNTHESIS -I gold/rtl --top tks_scu \
   --blackboxed-module tks_ref_bridge \
   --blackboxed-module tks_ref_regs \
   --blackboxed-module tks_regfile \
-  --blackboxed-module tks_rma_atan2 \
   --blackboxed-module tks_rst_sync \
   --blackboxed-module tks_safe_and \
   --blackboxed-module tks_safe_or \
@@ -64,7 +64,6 @@ read_slang -D SYNTHESIS -I gate/rtl --top tks_scu \
   --blackboxed-module tks_ref_bridge \
   --blackboxed-module tks_ref_regs \
   --blackboxed-module tks_regfile \
-  --blackboxed-module tks_rma_atan2 \
   --blackboxed-module tks_rst_sync \
   --blackboxed-module tks_safe_and \
   --blackboxed-module tks_safe_or \

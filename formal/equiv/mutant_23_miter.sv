@@ -87,6 +87,7 @@ module mutant_23_miter
     assert (u_gold.token_q == u_gate.token_q);
     assert (u_gold.prev_token_q == u_gate.prev_token_q);
     assert (u_gold.prev_present_q == u_gate.prev_present_q);
+    assert (u_gold.no_window_q == u_gate.no_window_q);
     assert (!u_gold.prev_present_q || (u_gold.prev_accepted_q == u_gate.prev_accepted_q));
   end
 
