@@ -169,7 +169,7 @@ one. The result R = Y is an unsigned value with Fr fraction bits, so that
 R / 2^Fr approximates 2^W / an. R is largest at an = 2^(W-1) and is held in
 Fr + 2 bits. It reaches 2^(Fr+1) there for W = 10, 11, 13, 15, 17, 18, 20,
 21, 23 and 24. For W = 12, 14, 16, 19 and 22 it peaks at 2^(Fr+1) - 1, so
-its top bit is never set and the cover point ReciprocalTwo cannot be hit at
+its top bit is never set and the cover point c_reciprocal_two cannot be hit at
 these widths. The corner pairs of the unit tests hit it at W = 10, 18 and
 24.
 

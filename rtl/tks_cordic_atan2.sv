@@ -43,9 +43,9 @@ module tks_cordic_atan2
   localparam logic signed [AngleW-1:0] StartUpper = QuarterTurn + HalfUlp;
   localparam logic signed [AngleW-1:0] StartLower = HalfUlp - QuarterTurn;
 
-  `TKS_STATIC_ASSERT(g_sample_w_range, SAMPLE_W >= 10 && SAMPLE_W <= 24,
+  `TKS_STATIC_ASSERT(a_sample_w_range, SAMPLE_W >= 10 && SAMPLE_W <= 24,
                      "SAMPLE_W must lie in 10 to 24")
-  `TKS_STATIC_ASSERT(g_error_budget, ErrorBound < 1.0, "CORDIC error budget is not below one ulp")
+  `TKS_STATIC_ASSERT(a_error_budget, ErrorBound < 1.0, "CORDIC error budget is not below one ulp")
 
   // ==========================================================================
   // Valid pipeline
@@ -185,7 +185,7 @@ module tks_cordic_atan2
         z_q[i+1] <= z_next;
       end
 
-      `TKS_ASSERT(XPositive, clk_i, rst_ni, flags_q[i+1].valid |-> !x_q[i][DataW-1])
+      `TKS_ASSERT(a_x_positive, clk_i, rst_ni, flags_q[i+1].valid |-> !x_q[i][DataW-1])
     end else begin : g_round
       always_ff @(posedge clk_i) begin
         angle_q <= SAMPLE_W'(z_next >>> GAlpha);
@@ -222,12 +222,12 @@ module tks_cordic_atan2
   // Assertions
   // ==========================================================================
 
-  `TKS_ASSERT_KNOWN(InValidKnown, clk_i, rst_ni, in_valid_i)
-  `TKS_ASSERT_KNOWN(OutValidKnown, clk_i, rst_ni, out_valid_o)
-  `TKS_ASSERT(OutOkNeedsValid, clk_i, rst_ni, out_ok_o |-> out_valid_o)
-  `TKS_ASSERT(ShiftLosslessX, clk_i, rst_ni,
+  `TKS_ASSERT_KNOWN(a_in_valid_known, clk_i, rst_ni, in_valid_i)
+  `TKS_ASSERT_KNOWN(a_out_valid_known, clk_i, rst_ni, out_valid_o)
+  `TKS_ASSERT(a_out_ok_needs_valid, clk_i, rst_ni, out_ok_o |-> out_valid_o)
+  `TKS_ASSERT(a_shift_lossless_x, clk_i, rst_ni,
               flags_q[0].valid |-> (normalized_x >>> shift_q) == rotated_x_q)
-  `TKS_ASSERT(ShiftLosslessY, clk_i, rst_ni,
+  `TKS_ASSERT(a_shift_lossless_y, clk_i, rst_ni,
               flags_q[0].valid |-> (normalized_y >>> shift_q) == rotated_y_q)
 
 endmodule

@@ -28,7 +28,7 @@ module tks_crc_scan
   localparam logic [StepW-1:0] LastStep = StepW'(Steps - 1);
   localparam logic [DataW-1:0] CrcInit = 32'hFFFF_FFFF;
 
-  `TKS_STATIC_ASSERT(g_geometry,
+  `TKS_STATIC_ASSERT(a_geometry,
                      (WORDS >= 1) && (WORDS_PER_CYCLE >= 1) && (WORDS_PER_CYCLE <= WORDS),
                      "CRC scanner needs 1 <= WORDS_PER_CYCLE <= WORDS")
 

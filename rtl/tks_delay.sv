@@ -16,7 +16,7 @@ module tks_delay #(
     output logic [WIDTH-1:0] out_data_o
 );
 
-  `TKS_STATIC_ASSERT(g_width, WIDTH >= 1, "data width must be at least one bit")
+  `TKS_STATIC_ASSERT(a_width, WIDTH >= 1, "data width must be at least one bit")
 
   if (DEPTH == 0) begin : g_bypass
 
@@ -47,6 +47,6 @@ module tks_delay #(
 
   end
 
-  `TKS_ASSERT_KNOWN(OutValidKnown, clk_i, rst_ni, out_valid_o)
+  `TKS_ASSERT_KNOWN(a_out_valid_known, clk_i, rst_ni, out_valid_o)
 
 endmodule

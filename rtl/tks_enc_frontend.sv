@@ -52,7 +52,7 @@ module tks_enc_frontend
   localparam logic [InvCountW-1:0] InvCountMax = InvCountW'(1) << 16;
   localparam logic [StaleCountW-1:0] StaleCountMax = StaleCountW'(1) << StaleW;
 
-  `TKS_STATIC_ASSERT(g_sample_w_range, SAMPLE_W >= 10 && SAMPLE_W <= SampleWMax,
+  `TKS_STATIC_ASSERT(a_sample_w_range, SAMPLE_W >= 10 && SAMPLE_W <= SampleWMax,
                      "SAMPLE_W must lie in 10 to 24")
 
   // ==========================================================================
@@ -288,21 +288,21 @@ module tks_enc_frontend
   // Assertions
   // ==========================================================================
 
-  `TKS_ASSERT(ReadyHeld, clk_i, rst_ni, ready_o |=> ready_o)
-  `TKS_ASSERT(NoSampleLost, clk_i, rst_ni, accept && cfg_i.enable |-> ##Latency out_valid_o)
-  `TKS_ASSERT(OkNeedsValid, clk_i, rst_ni, out_ok_o |-> out_valid_o)
-  `TKS_ASSERT(InvalidCountBound, clk_i, rst_ni,
+  `TKS_ASSERT(a_ready_held, clk_i, rst_ni, ready_o |=> ready_o)
+  `TKS_ASSERT(a_no_sample_lost, clk_i, rst_ni, accept && cfg_i.enable |-> ##Latency out_valid_o)
+  `TKS_ASSERT(a_ok_needs_valid, clk_i, rst_ni, out_ok_o |-> out_valid_o)
+  `TKS_ASSERT(a_invalid_count_bound, clk_i, rst_ni,
               invalid_count_q <= InvCountMax |=> invalid_count_q <= InvCountMax)
-  `TKS_ASSERT(StaleCountBound, clk_i, rst_ni,
+  `TKS_ASSERT(a_stale_count_bound, clk_i, rst_ni,
               stale_count_q <= StaleCountMax |=> stale_count_q <= StaleCountMax)
-  `TKS_ASSERT(QuietWhileDisabled, clk_i, rst_ni,
+  `TKS_ASSERT(a_quiet_while_disabled, clk_i, rst_ni,
               !cfg_i.enable |-> !amp_fault_o && !stale_fault_o && loss_o)
-  `TKS_COVER(AmpCondSeen, clk_i, rst_ni, amp_fault_o)
-  `TKS_COVER(StaleCondSeen, clk_i, rst_ni, stale_fault_o)
-  `TKS_COVER(TrimSaturated, clk_i, rst_ni,
+  `TKS_COVER(c_amp_cond_seen, clk_i, rst_ni, amp_fault_o)
+  `TKS_COVER(c_stale_cond_seen, clk_i, rst_ni, stale_fault_o)
+  `TKS_COVER(c_trim_saturated, clk_i, rst_ni,
              out_valid_o && (out_sin_o == SampleMin || out_sin_o == SampleMax))
-  `TKS_ASSERT_KNOWN(ReadyKnown, clk_i, rst_ni, ready_o)
-  `TKS_ASSERT_KNOWN(OutValidKnown, clk_i, rst_ni, out_valid_o)
-  `TKS_ASSERT_KNOWN(ConditionsKnown, clk_i, rst_ni, {amp_fault_o, stale_fault_o, loss_o})
+  `TKS_ASSERT_KNOWN(a_ready_known, clk_i, rst_ni, ready_o)
+  `TKS_ASSERT_KNOWN(a_out_valid_known, clk_i, rst_ni, out_valid_o)
+  `TKS_ASSERT_KNOWN(a_conditions_known, clk_i, rst_ni, {amp_fault_o, stale_fault_o, loss_o})
 
 endmodule

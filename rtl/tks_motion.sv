@@ -241,12 +241,12 @@ module tks_motion
   // Assertions
   // ==========================================================================
 
-  `TKS_ASSERT(DoorZoneNeedsDoor, clk_i, rst_ni, door_zone_o |-> door_open_i)
-  `TKS_ASSERT(DisagreeNeedsChannelB, clk_i, rst_ni, HAS_CH_B || !disagree_o)
-  `TKS_COVER(DisagreeSeen, clk_i, rst_ni, disagree_o)
-  `TKS_COVER(OverflowSeen, clk_i, rst_ni, overflow_o)
-  `TKS_COVER(AlignApplied, clk_i, rst_ni, HAS_CH_B && cmd_i.align && xc_diff != '0)
-  `TKS_ASSERT_KNOWN(ConditionsKnown, clk_i, rst_ni, {disagree_o, overspeed_o, door_zone_o,
-                                                     overflow_o, align_fault_o})
+  `TKS_ASSERT(a_door_zone_needs_door, clk_i, rst_ni, door_zone_o |-> door_open_i)
+  `TKS_ASSERT(a_disagree_needs_channel_b, clk_i, rst_ni, HAS_CH_B || !disagree_o)
+  `TKS_COVER(c_disagree_seen, clk_i, rst_ni, disagree_o)
+  `TKS_COVER(c_overflow_seen, clk_i, rst_ni, overflow_o)
+  `TKS_COVER(c_align_applied, clk_i, rst_ni, HAS_CH_B && cmd_i.align && xc_diff != '0)
+  `TKS_ASSERT_KNOWN(a_conditions_known, clk_i, rst_ni, {disagree_o, overspeed_o, door_zone_o,
+                                                        overflow_o, align_fault_o})
 
 endmodule

@@ -45,7 +45,7 @@ module tks_motion_track
   localparam logic signed [StateW-1:0] SpeedMax = StateW'(32'sh7FFF_FFFF);
   localparam logic signed [StateW-1:0] SpeedMin = ~SpeedMax;
 
-  `TKS_STATIC_ASSERT(g_shift_range, (1 << SpeedKW) <= BlockW,
+  `TKS_STATIC_ASSERT(a_shift_range, (1 << SpeedKW) <= BlockW,
                      "speed shift must stay below the carry block width")
 
   // ==========================================================================
@@ -273,10 +273,10 @@ module tks_motion_track
   // Assertions
   // ==========================================================================
 
-  `TKS_ASSERT(ReferenceLostOnLoss, clk_i, rst_ni, loss_q |=> !referenced_q)
-  `TKS_ASSERT(PresetClearsOverflow, clk_i, rst_ni, preset_q |=> !overflow_q)
-  `TKS_ASSERT(PositionHeldOnWrap, clk_i, rst_ni, step_valid_q && !preset_q && pos_wrap |=> $stable
-                                                 (pos_q))
-  `TKS_ASSERT_KNOWN(FlagsKnown, clk_i, rst_ni, {referenced_o, overflow_o, fast_o, still_o})
+  `TKS_ASSERT(a_reference_lost_on_loss, clk_i, rst_ni, loss_q |=> !referenced_q)
+  `TKS_ASSERT(a_preset_clears_overflow, clk_i, rst_ni, preset_q |=> !overflow_q)
+  `TKS_ASSERT(a_position_held_on_wrap, clk_i, rst_ni,
+              step_valid_q && !preset_q && pos_wrap |=> $stable(pos_q))
+  `TKS_ASSERT_KNOWN(a_flags_known, clk_i, rst_ni, {referenced_o, overflow_o, fast_o, still_o})
 
 endmodule

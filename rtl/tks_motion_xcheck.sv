@@ -195,9 +195,9 @@ module tks_motion_xcheck
   // Assertions
   // ==========================================================================
 
-  `TKS_ASSERT(CheckNeedsReference, clk_i, rst_ni, check_i |-> referenced_i)
-  `TKS_ASSERT(RunBound, clk_i, rst_ni, run_q <= RunMax |=> run_q <= RunMax)
-  `TKS_ASSERT(RunZeroUnreferenced, clk_i, rst_ni, !referenced_q[3] |=> run_q == '0)
-  `TKS_ASSERT_KNOWN(DisagreeKnown, clk_i, rst_ni, disagree_o)
+  `TKS_ASSERT(a_check_needs_reference, clk_i, rst_ni, check_i |-> referenced_i)
+  `TKS_ASSERT(a_run_bound, clk_i, rst_ni, run_q <= RunMax |=> run_q <= RunMax)
+  `TKS_ASSERT(a_run_zero_unreferenced, clk_i, rst_ni, !referenced_q[3] |=> run_q == '0)
+  `TKS_ASSERT_KNOWN(a_disagree_known, clk_i, rst_ni, disagree_o)
 
 endmodule

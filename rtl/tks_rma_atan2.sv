@@ -59,13 +59,13 @@ module tks_rma_atan2
 
   localparam logic [ProductW-1:0] QuotOne = ProductW'(1) << QuotFrac;
 
-  `TKS_STATIC_ASSERT(g_sample_w_range, SAMPLE_W >= 10 && SAMPLE_W <= 24,
+  `TKS_STATIC_ASSERT(a_sample_w_range, SAMPLE_W >= 10 && SAMPLE_W <= 24,
                      "SAMPLE_W outside 10 to 24")
-  `TKS_STATIC_ASSERT(g_latency, RawLatency <= LATENCY,
+  `TKS_STATIC_ASSERT(a_latency, RawLatency <= LATENCY,
                      "LATENCY shorter than the reciprocal-multiply-arctangent pipeline")
-  `TKS_STATIC_ASSERT(g_mul_split, SplitRecip || !SplitSample,
+  `TKS_STATIC_ASSERT(a_mul_split, SplitRecip || !SplitSample,
                      "a split sample needs a split reciprocal")
-  `TKS_STATIC_ASSERT(g_error_budget, ErrorBound < 1.0,
+  `TKS_STATIC_ASSERT(a_error_budget, ErrorBound < 1.0,
                      "reciprocal-multiply-arctangent error budget is not below one ulp")
 
   // ==========================================================================
@@ -243,7 +243,8 @@ module tks_rma_atan2
       quot_q <= QuotW'(product >> RecipFrac);
     end
 
-    `TKS_ASSERT(QuotientAtMostOne, clk_i, rst_ni, recip_valid |-> (product >> RecipFrac) <= QuotOne)
+    `TKS_ASSERT(a_quotient_at_most_one, clk_i, rst_ni,
+                recip_valid |-> (product >> RecipFrac) <= QuotOne)
 
   end else if (!SplitSample) begin : g_mul_recip_split
 
@@ -264,7 +265,7 @@ module tks_rma_atan2
       quot_q <= QuotW'(product >> RecipFrac);
     end
 
-    `TKS_ASSERT(QuotientAtMostOne, clk_i, rst_ni,
+    `TKS_ASSERT(a_quotient_at_most_one, clk_i, rst_ni,
                 mul_valid_q[MulLatency-2] |-> (product >> RecipFrac) <= QuotOne)
 
   end else begin : g_mul_both_split
@@ -300,7 +301,7 @@ module tks_rma_atan2
       quot_q <= QuotW'(product >> RecipFrac);
     end
 
-    `TKS_ASSERT(QuotientAtMostOne, clk_i, rst_ni,
+    `TKS_ASSERT(a_quotient_at_most_one, clk_i, rst_ni,
                 mul_valid_q[MulLatency-2] |-> (product >> RecipFrac) <= QuotOne)
 
   end
@@ -407,13 +408,14 @@ module tks_rma_atan2
   // Assertions
   // ==========================================================================
 
-  `TKS_ASSERT_KNOWN(InValidKnown, clk_i, rst_ni, in_valid_i)
-  `TKS_ASSERT_KNOWN(OutValidKnown, clk_i, rst_ni, out_valid_o)
-  `TKS_ASSERT(OutOkNeedsValid, clk_i, rst_ni, out_ok_o |-> out_valid_o)
-  `TKS_ASSERT(AngleZeroWithoutOk, clk_i, rst_ni, !out_ok_o |-> out_angle_o == '0)
-  `TKS_ASSERT(BAligned, clk_i, rst_ni, b_valid == recip_valid)
-  `TKS_ASSERT(OctantAligned, clk_i, rst_ni, octant_valid == alpha_valid)
-  `TKS_ASSERT(Normalized, clk_i, rst_ni, s3_valid_q && s3_a_q != '0 |-> a_normalized[SAMPLE_W-1])
-  `TKS_COVER(ReciprocalTwo, clk_i, rst_ni, recip_valid && recip == RecipW'(2) << RecipFrac)
+  `TKS_ASSERT_KNOWN(a_in_valid_known, clk_i, rst_ni, in_valid_i)
+  `TKS_ASSERT_KNOWN(a_out_valid_known, clk_i, rst_ni, out_valid_o)
+  `TKS_ASSERT(a_out_ok_needs_valid, clk_i, rst_ni, out_ok_o |-> out_valid_o)
+  `TKS_ASSERT(a_angle_zero_without_ok, clk_i, rst_ni, !out_ok_o |-> out_angle_o == '0)
+  `TKS_ASSERT(a_b_aligned, clk_i, rst_ni, b_valid == recip_valid)
+  `TKS_ASSERT(a_octant_aligned, clk_i, rst_ni, octant_valid == alpha_valid)
+  `TKS_ASSERT(a_normalized_msb_set, clk_i, rst_ni,
+              s3_valid_q && s3_a_q != '0 |-> a_normalized[SAMPLE_W-1])
+  `TKS_COVER(c_reciprocal_two, clk_i, rst_ni, recip_valid && recip == RecipW'(2) << RecipFrac)
 
 endmodule

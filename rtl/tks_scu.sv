@@ -52,7 +52,7 @@ module tks_scu
 
   localparam bit HasChannelB = HAS_DIVERSE || HAS_ENC1;
 
-  `TKS_STATIC_ASSERT(g_sample_w_range, (SAMPLE_W >= 10) && (SAMPLE_W <= SampleWMax),
+  `TKS_STATIC_ASSERT(a_sample_w_range, (SAMPLE_W >= 10) && (SAMPLE_W <= SampleWMax),
                      "SAMPLE_W must lie in 10 to 24")
 
   // ==========================================================================

@@ -33,8 +33,8 @@ module tks_tblpoly
 
   localparam int unsigned C0W = rma_coef_width(FUNC, SAMPLE_W, 0);
 
-  `TKS_STATIC_ASSERT(g_degree_range, Degree <= 2, "polynomial degree above 2")
-  `TKS_STATIC_ASSERT(g_offset_bits, Degree == 0 || OffsetW >= 2,
+  `TKS_STATIC_ASSERT(a_degree_range, Degree <= 2, "polynomial degree above 2")
+  `TKS_STATIC_ASSERT(a_offset_bits, Degree == 0 || OffsetW >= 2,
                      "offset field too narrow for a centred polynomial")
 
   // ==========================================================================
@@ -147,7 +147,7 @@ module tks_tblpoly
       localparam mask_t C2Masks = build_masks(2);
       localparam int unsigned HighProdW = C2W + OffsetW;
 
-      `TKS_STATIC_ASSERT(g_high_single, rma_step_stages(FUNC, SAMPLE_W, 0) == 1,
+      `TKS_STATIC_ASSERT(a_high_single, rma_step_stages(FUNC, SAMPLE_W, 0) == 1,
                          "C2 wider than one multiplier")
 
       logic signed [      C2W-1:0] c2_q;
@@ -219,7 +219,8 @@ module tks_tblpoly
     // C0 holds half an LSB, so the truncation rounds to nearest
     assign out_value_o = ResultW'(low_y_q >>> Guard);
 
-    `TKS_ASSERT(ResultInRange, clk_i, rst_ni, out_valid_o |-> (low_y_q >>> (Guard + ResultW)) == '0)
+    `TKS_ASSERT(a_result_in_range, clk_i, rst_ni,
+                out_valid_o |-> (low_y_q >>> (Guard + ResultW)) == '0)
 
   end
 
@@ -227,7 +228,7 @@ module tks_tblpoly
   // Assertions
   // ==========================================================================
 
-  `TKS_ASSERT_KNOWN(OutValidKnown, clk_i, rst_ni, out_valid_o)
-  `TKS_ASSERT(IndexInTable, clk_i, rst_ni, in_valid_i |-> 32'(index) < Entries)
+  `TKS_ASSERT_KNOWN(a_out_valid_known, clk_i, rst_ni, out_valid_o)
+  `TKS_ASSERT(a_index_in_table, clk_i, rst_ni, in_valid_i |-> 32'(index) < Entries)
 
 endmodule
