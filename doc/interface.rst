@@ -106,8 +106,9 @@ clk_sys flop so that the fault record, which survives a system reset, never
 sees an asynchronous change on its inputs. The output registers of the brake
 and chain drivers are the exception. They are cleared asynchronously by
 rst_sys_ni itself. A rst_sys_ni pulse while clk_sys is stopped is held by a
-flop until clk_sys runs, and the system domain then enters reset at the second
-clk_sys edge. The reference domain enters reset asynchronously when
+flop until clk_sys runs. The system domain then enters reset at the second
+clk_sys edge and leaves it at the fourth, so the encoder ready outputs are low
+after the second, third and fourth edges. The reference domain enters reset asynchronously when
 rst_ref_ni falls and leaves it two clk_ref cycles after it rises.
 
 The effect of each reset alone is listed below.
@@ -803,8 +804,11 @@ never records a readback cause.
 
 nmi_o rises when the synchronized stage level rises, which follows entry to
 stage one from either domain. It stays high until a write of one to NMI or a
-system reset. A system reset during stage one clears it, and it rises again
-only at the next entry to stage one.
+system reset. The stage level and its edge detector are reset only by the
+reference reset, so a system reset during stage one clears nmi_o for good,
+unless the system side had not yet seen the stage level rise (an entry while
+clk_sys was stopped, for example). nmi_o then rises when the system side
+first sees it.
 
 Loss of the Reference Clock
 ---------------------------

@@ -467,6 +467,13 @@ class ReferenceModel:
     def load_seed(self, seed):
         self.lfsr = seed
 
+    def force_sequence(self, value):
+        """Sequence counter deposited by the testbench inside a window.
+
+        The current window keeps the token computed at its start, and the next window
+        start counts on from value, through 0xFFFFFFFF to 0."""
+        self.sequence = value & MASK32
+
     def _new_window(self, edge, accepted=False):
         if self.window is not None:
             self.previous_token = self.window.token
