@@ -920,3 +920,8 @@ these registers, which hold the covered words in CRC order:
 * ``u_ref_regs.cfg_q``: 9 words of the reference bank;
 * ``u_regfile.zone_center_q`` and ``u_regfile.zone_center_inv_q``;
 * ``u_motion.align_adj_q`` and ``u_motion.align_adj_inv_q``.
+
+The sequence number of the challenge-response unit is held in
+``g_chal_resp.u_chal_resp.sequence_q``. A value deposited there two or more
+reference cycles after a window start takes effect at the next window start,
+and the token of the current window is left as it was computed.
