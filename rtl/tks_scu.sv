@@ -752,19 +752,25 @@ module tks_scu
   `TKS_ASSERT(a_pins_need_armed, clk_sys_i, rst_sys_n,
               (|brake_sys || |chain_sys) |-> $past(armed_sync) && $past(sys_ready))
 
-  // Assertions start once both domains are in reset, because every flop
-  // holds a random value until its reset has reached it.
+  // Assertions start once both reset pins have been low for four clk_sys
+  // edges and both domains are in reset. Every flop holds a random value until
+  // its reset has reached it, and a random reset synchronizer can read as
+  // asserted before the synchronous system reset has flushed it.
 `ifndef SYNTHESIS
   // verilator lint_off PROCASSINIT
   // verilator lint_off BLKSEQ
-  bit assertions_enabled = 1'b0;
+  bit          assertions_enabled = 1'b0;
+  int unsigned reset_edges = 0;
 
   initial $assertoff;
 
   always @(posedge clk_sys_i) begin
-    if (!assertions_enabled && !rst_sys_n && !rst_ref_n) begin
-      assertions_enabled = 1'b1;
-      $asserton;
+    if (!assertions_enabled) begin
+      reset_edges = (!rst_sys_ni && !rst_ref_ni) ? reset_edges + 1 : 0;
+      if ((reset_edges >= 4) && !rst_sys_n && !rst_ref_n) begin
+        assertions_enabled = 1'b1;
+        $asserton;
+      end
     end
   end
   // verilator lint_on BLKSEQ
