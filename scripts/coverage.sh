@@ -73,7 +73,7 @@ mapfile -t data < <(find "$sim" -name 'coverage.dat' -type f | sort)
 missing=0
 while IFS= read -r stamp; do
     dir=$(dirname "$stamp")
-    if ! find "$dir" -name coverage.dat -type f | grep -q .; then
+    if [ -z "$(find "$dir" -name coverage.dat -type f -print -quit)" ]; then
         echo "coverage: build $(basename "$dir") ran no simulation to the end" >&2
         missing=1
     fi
