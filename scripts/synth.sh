@@ -32,7 +32,6 @@ esac
 
 flow=(make -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$root/syn/config.mk"
       "NUM_CORES=$cores" "SYNTH_CANONICALIZE_TCL=$build/canonicalize.tcl")
-reports=$build/reports/asap7/tks_scu/base
 timing=$build/timing
 rm -rf "$timing"
 mkdir -p "$timing"
@@ -167,7 +166,4 @@ TKS_TIMING_DIR=$timing "${flow[@]}" run RUN_SCRIPT="$build/timing.tcl" \
 # Summary
 # -----------------------------------------------------------------------------
 
-python3 "$root/scripts/synth_report.py" \
-  --stat "$reports/synth_stat.txt" \
-  --timing "$timing/records.txt" \
-  --check "$timing/check_setup.rpt" | tee "$build/summary.txt"
+python3 "$root/scripts/flow_report.py" --synth "$build" | tee "$build/summary.txt"

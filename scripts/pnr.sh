@@ -1,0 +1,178 @@
+#!/usr/bin/env bash
+# =============================================================================
+# pnr.sh : ASAP7 layout of the default build, unit by unit
+# =============================================================================
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
+export TMPDIR=/tmp
+build=${TKS_PNR_DIR:-/work/build/pnr}
+cores=${NUM_CORES:-4}
+
+units=(tks_cordic_atan2 tks_rma_atan2 tks_motion tks_enc_frontend tks_regfile)
+
+# The register file drives an unpacked array port, which a macro cell cannot
+# carry, so the top lays it out again among its own cells.
+macros=(tks_cordic_atan2 tks_rma_atan2 tks_motion tks_enc_frontend)
+
+fail() {
+  echo "pnr: $*" >&2
+  exit 1
+}
+
+# -----------------------------------------------------------------------------
+# Checks
+# -----------------------------------------------------------------------------
+
+for tool in make yosys openroad klayout python3; do
+  command -v "$tool" > /dev/null || fail "$tool not found"
+done
+[[ -f $FLOW_HOME/Makefile ]] || fail "no OpenROAD flow at $FLOW_HOME"
+
+# With no arguments everything is laid out again from an empty build folder.
+# Named runs (units or top) are redone alone and keep the other results.
+runs=("$@")
+if ((${#runs[@]} == 0)); then
+  runs=("${units[@]}" top)
+  rm -rf "$build"
+fi
+
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+case "$build/" in
+  "$root"/*) fail "build folder $build lies inside the repository" ;;
+esac
+
+# -----------------------------------------------------------------------------
+# Flow scripts
+# -----------------------------------------------------------------------------
+
+# Same rewrite of the dont_touch value as in synth.sh
+cat > "$build/canonicalize.tcl" << 'EOF'
+setattr -set dont_touch 1 a:dont_touch
+setattr -mod -set dont_touch 1 A:dont_touch
+EOF
+
+# Signoff figures of a finished run, read back by flow_report.py
+cat > "$build/final_timing.tcl" << 'EOF'
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+read_spef $::env(RESULTS_DIR)/6_final.spef
+set_propagated_clock [all_clocks]
+
+set records [open $::env(TKS_RECORDS) w]
+set block [ord::get_db_block]
+
+# Cells, area and utilization without fill and tap cells
+set physical [find_physical_only_masters]
+set cells 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master getName] in $physical} {
+    continue
+  }
+  incr cells
+  set area [expr {$area + [ord::dbu_to_microns [$master getWidth]] *
+                  [ord::dbu_to_microns [$master getHeight]]}]
+}
+set core [$block getCoreArea]
+set core_area [expr {[ord::dbu_to_microns [$core dx]] * [ord::dbu_to_microns [$core dy]]}]
+puts $records [format "cells\t%d" $cells]
+puts $records [format "area\t%.1f" $area]
+puts $records [format "utilization\t%.1f" [expr {100.0 * $area / $core_area}]]
+
+# Signal nets with two or more pins and no wire
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] ni {SIGNAL CLOCK RESET}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins >= 2 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $records [format "unrouted\t%d" $unrouted]
+
+# Worst slack per clock, check and corner
+foreach clock [all_clocks] {
+  set clock [get_name $clock]
+  foreach corner {WC BC} {
+    foreach {check delay} {setup max hold min} {
+      set ends [find_timing_paths -path_delay $delay -scenes $corner -sort_by_slack \
+                  -to [get_clocks $clock] -group_path_count 1 -endpoint_path_count 1]
+      if {[llength $ends] == 0} {
+        puts $records [format "none\t%s\t%s\t%s" $check $corner $clock]
+      } else {
+        puts $records [format "worst\t%s\t%s\t%s\t%.1f" $check $corner $clock \
+                         [get_property [lindex $ends 0] slack]]
+      }
+    }
+  }
+}
+
+report_checks -path_delay max -scenes WC -group_path_count 5 -digits 1 \
+  > $::env(REPORTS_DIR)/tks_setup_WC.rpt
+report_checks -path_delay min -scenes BC -group_path_count 5 -digits 1 \
+  > $::env(REPORTS_DIR)/tks_hold_BC.rpt
+check_setup -verbose > $::env(REPORTS_DIR)/tks_check_setup.rpt
+
+puts $records "end"
+close $records
+EOF
+
+flow=(make -f "$FLOW_HOME/Makefile" "WORK_HOME=$build" "NUM_CORES=$cores"
+      "SYNTH_CANONICALIZE_TCL=$build/canonicalize.tcl")
+
+clean_run() {
+  local nickname=$1
+  for folder in logs objects reports results; do
+    rm -rf "${build:?}/$folder/asap7/$nickname"
+  done
+}
+
+# -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+
+cd "$build"
+for run in "${runs[@]}"; do
+  start=$(date +%s)
+  rm -f "$build/$run.records"
+  if [[ $run == top ]]; then
+    for unit in "${macros[@]}"; do
+      model=$build/results/asap7/tks_scu_$unit/base/${unit}_WC.lib
+      [[ -f $model ]] || fail "no timing model of $unit, lay out the unit first"
+    done
+    clean_run tks_scu
+    echo "pnr: top with ${#macros[@]} units as macros"
+    config=("DESIGN_CONFIG=$root/syn/config.mk" "BLOCKS=${macros[*]}")
+    "${flow[@]}" "${config[@]}" finish > "$build/top.log" 2>&1 ||
+      fail "top failed, see $build/top.log"
+  else
+    [[ -f $root/syn/$run/config.mk ]] || fail "no config for unit $run"
+    clean_run "tks_scu_$run"
+    echo "pnr: unit $run"
+    config=("DESIGN_CONFIG=$root/syn/$run/config.mk")
+    "${flow[@]}" "${config[@]}" generate_abstract > "$build/$run.log" 2>&1 ||
+      fail "$run failed, see $build/$run.log"
+
+    # The flow names a unit model by corner, but its own macro rules and the
+    # synthesis of the top look for a typical one. The slow model stands in.
+    results=$build/results/asap7/tks_scu_$run/base
+    cp "$results/${run}_WC.lib" "$results/${run}_typ.lib"
+  fi
+
+  TKS_RECORDS=$build/$run.records "${flow[@]}" "${config[@]}" run \
+    RUN_SCRIPT="$build/final_timing.tcl" RUN_LOG_NAME_STEM=tks_final \
+    > "$build/$run.timing.log" 2>&1 || fail "signoff timing of $run failed, see $build/$run.timing.log"
+  echo "pnr: $run took $(($(date +%s) - start)) s"
+done
+
+# -----------------------------------------------------------------------------
+# Summary
+# -----------------------------------------------------------------------------
+
+python3 "$root/scripts/flow_report.py" --pnr "$build" | tee "$build/summary.txt"

@@ -1,0 +1,9 @@
+# =============================================================================
+# config.mk : layout of tks_rma_atan2 as a unit of tks_scu
+# =============================================================================
+
+export TKS_UNIT        = tks_rma_atan2
+export TKS_UNIT_PARAMS = SAMPLE_W 18 LATENCY 21
+export TKS_UNIT_UTIL   = 40
+
+include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
