@@ -184,8 +184,14 @@ def synth_summary(build, problems):
     stat = build / "reports/asap7/tks_scu/base/synth_stat.txt"
     local, (top, total) = read_stat(stat)
     records = read_records(build / "timing/records.txt")
-    setup_issues = [line.rstrip() for line in open(build / "timing/check_setup.rpt")
-                    if line.strip()]
+    reset_data = set(open(build / "timing/reset_data_pins.txt").read().split())
+    setup_issues = []
+    for line in open(build / "timing/check_setup.rpt"):
+        line = line.strip()
+        if line.startswith("u_") and line in reset_data:
+            print(f"Left to the placed design, fed only by a reset synchronizer: {line}")
+        elif line and not re.match(r"Warning: There (is|are) \d+ unconstrained endpoints?\.$", line):
+            setup_issues.append(line)
     problems += [f"check_setup: {line}" for line in setup_issues]
 
     units = defaultdict(int)

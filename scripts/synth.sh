@@ -82,6 +82,18 @@ if {[llength $reset_flops] != 4} {
 }
 set_false_path -from $reset_flops
 
+# Data pins fed by a reset synchronizer lose their only path with it, so the
+# report accepts them as unconstrained and lists them
+set reset_data [open $out/reset_data_pins.txt w]
+set reset_pins [get_pins -of_objects $reset_flops -filter "direction == output"]
+foreach pin [get_fanout -from $reset_pins -endpoints_only -flat] {
+  set name [get_full_name $pin]
+  if {![regexp {/(RESETN|SETN)$} $name]} {
+    puts $reset_data $name
+  }
+}
+close $reset_data
+
 # Kept wrappers
 set wrappers {
   u_rst_sys u_rst_por_sys u_rst_ref u_ref_up_sys
