@@ -1,12 +1,13 @@
 # Tokoroa-SCU
 
 Tokoroa-SCU is a dual-channel elevator safety supervisor for a traction drive
-ASIC, written in SystemVerilog. Two sin/cos encoders are trimmed and converted
-to angles by two diverse atan2 channels, cross-checked and unwrapped into
-position and speed. A windowed watchdog with challenge-response tokens
-supervises the software, and the system and reference clocks measure each
-other. Any fault de-energizes the brake and safety-chain outputs at once, and
-stage two requests a system reset unless software recovers in time.
+ASIC, written in SystemVerilog. This is release 1.0. Two sin/cos encoders are
+trimmed and converted to angles by two diverse atan2 channels, cross-checked
+and unwrapped into position and speed. A windowed watchdog with challenge-
+response tokens supervises the software, and the system and reference clocks
+measure each other. Any fault de-energizes the brake and safety-chain outputs
+at once, and stage two requests a system reset unless software recovers in
+time.
 
 ## Block Diagram
 
@@ -31,14 +32,16 @@ stage two requests a system reset unless software recovers in time.
 - Encoder front ends with offset and gain trim, amplitude window, invalid
   count and stale timeout, one sample pair per cycle per encoder.
 - Unrolled CORDIC atan2 channel and a diverse reciprocal-multiply-arctangent
-  channel, both faithful at SAMPLE_W from 10 to 24, with tables computed at
-  elaboration.
+  channel, both faithful at SAMPLE_W from 10 to 24, with tables computed and
+  error budgets checked below one ulp at elaboration.
 - 32-bit multi-turn positions, speed filters, overspeed, door-zone and
   overflow trips, and a ratio cross-check with debounce and ALIGN.
 - Windowed watchdog with exact tick timing, challenge-response tokens (zlib
-  CRC-32 over an LFSR challenge, sequence number and status snapshot).
+  CRC-32 over an LFSR challenge, a sequence number that wraps at 2^32 and a
+  status snapshot).
 - Clock meters in both directions with missing-edge detectors, and a backup
-  stage-two timer for a stopped reference clock.
+  stage-two timer for a stopped reference clock whose timing a system reset
+  cannot change.
 - Two-stage escalation (SAFE, ARMED, STAGE1, STAGE2, HALTED) with an exact
   stage-two delay, a two-write recovery sequence and faults that latch through
   the system reset.
@@ -61,25 +64,37 @@ doc/design_review.rst.
 
 ## Running
 
-The test command is `make ci`. `.ci/run` installs the Python packages and
-calls it. It runs the targets below in order, and the coverage target runs the
-whole test suite once with coverage on.
+The test command is `make ci`. `.ci/run` installs the Debian packages (make,
+git, lcov, ccache) and the Python packages, and calls it. It runs the targets
+below in order, and the coverage target runs the whole test suite once with
+coverage on. Each Verilator configuration is built once and shared by every
+test that uses it, and the builds share one compiler cache.
 
 | Target   | What it runs                                                                 |
 |----------|------------------------------------------------------------------------------|
 | lint     | Verilator -Wall and slang on every shipped build, waivers in rtl/lint.vlt    |
 | elab     | Yosys read_slang on every shipped build, no latch, loop, undriven or multiply driven net |
-| test     | Model accuracy, atan2 unit testbenches and top-level cocotb tests (pytest)   |
-| coverage | The test suite with line and branch coverage, waivers in dv/coverage_waivers.txt |
+| test     | Model accuracy, atan2 unit testbenches and top-level cocotb tests (pytest), directed and constrained-random |
+| coverage | The test suite with line and branch coverage from verilator_coverage and lcov, waivers in dv/coverage_waivers.txt anchored to source text, the cover points and the random test's event counts |
 | latency  | Worst trip latency of each path, read from the simulation logs              |
 | formal   | SymbiYosys proofs in formal/                                                 |
-| mutants  | The one-line RTL mutants of dv/mutants/mutants.tsv against their tests       |
-| synth    | OpenROAD flow synthesis and static timing of the default build on ASAP7 (not in CI) |
+| mutants  | The one-line RTL mutants of dv/mutants/mutants.tsv against their tests, and the equivalence proofs of the survivors |
+| synth    | OpenROAD flow synthesis and static timing of the default build on ASAP7, hierarchical and flat (not in CI) |
+| pnr      | OpenROAD flow layout of the default build on ASAP7, unit by unit (not in CI) |
+| gls      | Gate-level cocotb run of the flat netlist in Icarus from X, and the driver flop check (not in CI) |
 
 The shipped builds are SAMPLE_W = 18 with every combination of the three
 options, and SAMPLE_W = 10, 16 and 24 with every option present. The tools
-(Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy) come with the
-machine image. The Python packages are listed in dv/requirements.txt.
+(Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Icarus
+Verilog 13, the OpenROAD flow scripts) come with the machine image. The Python
+packages are listed in dv/requirements.txt. After an RTL edit,
+`scripts/mutants.py relocate` brings the line column of the mutant table up to
+date.
+
+.ci/run passed in a clean clone with an empty HOME in 20 minutes on eight
+cores, while a layout run shared the machine. On two cores (taskset, with
+JOBS = 2) the CI targets took about 42 minutes in all, each target timed
+separately on a shared machine.
 
 ## Measured Results
 
@@ -92,6 +107,12 @@ and dv/unit/atan2). Every RTL output matched the model bit for bit.
 | RMA     | all 2^20 pairs at W = 10               | 0      | 0.71 ulp    |
 | CORDIC  | 20,000 random pairs at W = 10, 16, 18, 24 | 0   | 0.69 ulp    |
 | RMA     | 20,000 random pairs at W = 10, 16, 18, 24 | 0   | 0.73 ulp    |
+
+The error budget of the reciprocal-multiply-arctangent channel is computed at
+elaboration for every SAMPLE_W from 10 to 24 and is at most 0.881 ulp (W = 18
+and 21), with Verilator and slang in agreement. `make test` reads it back at
+every width (dv/unit/atan2/test_rma_dimensioning.py), which also sweeps every
+normalized input to show that the quotient never exceeds 1.
 
 The trip latencies below were measured at SAMPLE_W = 24 by `make test` and
 summed up by `make latency`. The limit is 48 clk_sys cycles.
@@ -117,45 +138,110 @@ The watchdog accepts kicks exactly on the open and close ticks and refuses
 them one tick outside, at PRESCALE 0, 255 and a random value and for windows
 of 16 and 2^20 ticks. The stage-two delay and the reset pulse are exact to
 the reference cycle. Both encoders sustain one sample pair per cycle for
-10,000 cycles. These were measured by `make test`.
+10,000 cycles. The sequence number runs through 0xFFFFFFFF to 0 with valid,
+repeated and out-of-order tokens on both sides. A system reset in any phase of
+the backup timer leaves exactly one backup pulse of the programmed length at
+the programmed time. These were measured by `make test`. The
+constrained-random test runs five fixed seeds (four at SAMPLE_W = 18, one at
+24) of 600 steps each, and every one of its 59 event kinds occurred.
 
-`make coverage` measured 99.0 % of the RTL lines and 98.1 % of its branches
-after the waivers, and 7 of the 8 cover points. Every proof in formal/ passes
-under `make formal` (watchdog, escalation, token rules and the bridge in prove
-mode, the speed filter state at SAMPLE_W = 24).
+`make coverage` measured 99.0 % of the RTL lines and 93.9 % of its branches
+after the waivers (lcov counts each branch once per instance and build), and
+hit all 7 cover points. Every proof in formal/ passes under `make formal`
+(watchdog, escalation, token rules with the sequence wrap, and the bridge in
+prove mode, the speed filter state at SAMPLE_W = 24). `make mutants` killed 23
+of the 30 mutants with their tests, 5 were proved equivalent and 2 are waived
+with their reasons in the table.
 
-`make synth` synthesized the default build to 77,817 cells (hierarchical
-synthesis, every unit kept) with no failing setup or hold path before
-placement.
+## Layout
 
-| Clock   | Setup, slow corner | Setup, fast corner | Hold, slow corner | Hold, fast corner |
-|---------|--------------------|--------------------|-------------------|-------------------|
-| clk_sys | +189 ps            | +401 ps            | +67 ps            | +31 ps            |
-| clk_ref | +2813 ps           | +2916 ps           | +67 ps            | +31 ps            |
+The default build passes 40,000 cells, so `make pnr` lays it out unit by
+unit with the stock OpenROAD flow, from syn/config.mk. The CORDIC channel,
+the reciprocal-multiply-arctangent channel, the motion unit, one encoder front
+end (both instances are the same module) and the register file are each laid
+out alone, with the parameters that the default top passes and the unit
+constraints of syn/unit.sdc (clk_sys at 3,000 ps, every port at 30 % of the
+period maximum and 5 % minimum). The rest of the top is laid out with
+syn/constraint.sdc through the flow's own hierarchical support (BLOCKS), with
+the two channels, the motion unit and the encoder front end as macros. The
+register file cannot be a macro, because its encoder configuration output is
+an unpacked array, so it is laid out a second time among the top's own cells.
 
-The block passes 40,000 cells, so the layout is to take u_motion,
-u_channel_a, u_channel_b, u_regfile, u_frontend0 and u_frontend1 separately,
-with the reference domain, fault manager, bridge and clock meters at the top
-level.
+The unit runs below were measured by `make pnr` (signoff timing after
+detailed routing, slack in ps). Every net is routed and the router reports no
+DRC violation.
+
+| Block            | Cells  | Area (um2) | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Unrouted |
+|------------------|--------|------------|----------|----------|---------|---------|-----|----------|
+| tks_cordic_atan2 | 12,475 | 1,720.5    | +1339.7  | +1596.2  | +44.0   | +25.6   | 0   | 0        |
+| tks_rma_atan2    | 9,851  | 1,365.4    | +1475.1  | +1903.9  | +37.8   | +20.2   | 0   | 0        |
+| tks_motion       | 15,558 | 1,977.4    | +564.0   | +906.7   | +30.1   | +23.9   | 0   | 0        |
+| tks_enc_frontend | 9,076  | 1,133.7    | +512.8   | +884.1   | +29.5   | +25.0   | 0   | 0        |
+| tks_regfile      | 10,161 | 1,259.3    | +612.8   | +939.8   | +27.3   | +40.6   | 0   | 0        |
+
+The run of the rest of the top had been placed and globally routed, with a
+worst clk_sys setup slack of +7.3 ps at prdata_o[31] and no hold violation
+after global routing, but its detailed routing had not finished when these
+results were written, so the top has no signoff figures.
+
+`make synth` synthesizes the default build hierarchically to 77,817 cells and
+flat to 64,888 cells. Before placement, the worst clk_sys setup slack is
++189 ps (hierarchical) and +235 ps (flat) at the slow corner, the worst hold
+slack +31 ps at the fast corner, and clk_ref has more than 2.8 ns of setup
+slack.
+
+`make gls` synthesizes the default build flat and runs one cocotb test on the
+netlist in Icarus Verilog with the platform's cell models, every flop starting
+from X. The test arms the block, runs both encoders, trips on a door opened
+outside the zone, a software trip (through stage two and HALTED) and an
+amplitude fault, and recovers each time, with causes and positions checked
+against the model. brake_en_o, chain_en_o, nmi_o, sys_rst_req_o, pready_o,
+pslverr_o, enc0_ready_o and enc1_ready_o were known at every clk_sys edge
+after reset (3,956 clk_sys cycles). The trip latencies and the stage-two
+timing matched the RTL run of the same test. Four separate flops drive the
+four driver pins, which the flow's static timing engine checks on the
+netlist.
 
 ## Known Issues
 
-- The default build synthesizes to 77,817 cells, against an expected 30,000 to
-  45,000. The motion unit, the two front ends and the CORDIC channel account
-  for most of it, and their sizing has not been revisited.
-- `make pnr` (layout, gate-level simulation from X) has not been built or run.
-  Timing is known only before placement.
-- A system reset while the backup stage-two timer runs returns the clock meter
-  limits to their defaults, which can cancel the timer and restart it with the
-  default BACKUP_DELAY, so the backup reset can come late.
-- The cover point for a saturated quotient in the reciprocal-multiply-arctangent
-  channel is never hit. It may be unreachable, which has not been proved.
-- The diverse channel has no elaboration-time check of its error bound. Its
-  budget was checked exhaustively over every table input during design.
+- The default build synthesizes to about 78,000 cells (hierarchical) and
+  65,000 (flat), against an expected 30,000 to 45,000. The motion unit, the
+  two front ends and the CORDIC channel account for most of it, and their
+  sizing has not been revisited.
+- With the exploration seed 204 (not in CI) the constrained-random test stops
+  after a reference reset in mid-traffic while ARMED: NMI reads 1 where the
+  model expects 0. The escalation state, both cause records and the timer
+  agree with the model at that point, because the reference reset clears them.
+  Whether the model missed a stage-one entry before the reset or the RTL
+  raised the stage level without one has not been analysed. The five CI seeds
+  and eight other exploration seeds pass.
 - The speed filter proof runs at SAMPLE_W = 24 only, to keep it within the CI
   time. Widths 10 and 18 were proved once outside CI.
-- The reset stretch for a rst_sys_ni pulse while clk_sys is stopped is covered
-  by no project test.
-- The CI run (`make ci`) takes about 27 minutes on eight cores, mostly for the
-  Verilator builds of the top level and the equivalence proofs of the mutants.
-  On a two-core machine it will take several times longer.
+- The challenge-response proof reaches the sequence wrap through induction
+  only. A bounded check started at the wrap did not finish, and the wrap
+  cover job shows the wrap is reachable but checks no assertion.
+- The monitor copies in the fault manager repeat the reset values of the
+  monitor registers instead of taking them from the register file, and
+  nothing checks that the two stay equal.
+- At W = 12, 14, 16, 19 and 22 the top bit of the reciprocal in the diverse
+  channel is never set. Its width was kept, because narrowing it would change
+  the multiplier split and the latency.
+- The gate-level run is zero-delay, without SDF or timing checks, on the
+  synthesized netlist of one build and one seed.
+- The layout of the rest of the top (the top with the two channels, the
+  motion unit and the encoder front end as macros) has not finished detailed
+  routing, so it has no signoff figures. Its global route left +7.3 ps of
+  clk_sys setup slack on the APB read path (prdata_o). `make pnr` has not run
+  from a clean build folder in one go; its runs were started one by one.
+- The unit port budget of syn/unit.sdc was 40 % of the period at first. The
+  encoder front end (-102 ps, configuration to loss_o) and the motion unit
+  (-49 ps, disagree_o) missed it, and the budget was set to 30 %, where both
+  met timing. The paths between the units are timed only in the top run.
+- The register file cannot be a macro, because its encoder configuration
+  output is an unpacked array, so the top lays it out again among its own
+  cells.
+- The flow reads no clock period from the SDC files, which give it as a Tcl
+  variable, so technology mapping runs without a delay target.
+- The BC corner of the top run reads the macro timing models under the same
+  library name as the WC ones, and it has not been checked that it uses the
+  BC models.
