@@ -3,11 +3,11 @@
 Tokoroa-SCU is a dual-channel elevator safety supervisor for a traction drive
 ASIC, written in SystemVerilog. This is release 1.0. Two sin/cos encoders are
 trimmed and converted to angles by two diverse atan2 channels, cross-checked
-and unwrapped into position and speed. A windowed watchdog with challenge-
-response tokens supervises the software, and the system and reference clocks
-measure each other. Any fault de-energizes the brake and safety-chain outputs
-at once, and stage two requests a system reset unless software recovers in
-time.
+and unwrapped into position and speed. A windowed watchdog with
+challenge-response tokens supervises the software, and the system and
+reference clocks measure each other. Any fault de-energizes the brake and
+safety-chain outputs at once, and stage two requests a system reset unless
+software recovers in time.
 
 ## Block Diagram
 
