@@ -184,11 +184,13 @@ worst clk_sys setup slack of +7.3 ps at prdata_o[31] and no hold violation
 after global routing, but its detailed routing had not finished when these
 results were written, so the top has no signoff figures.
 
-`make synth` synthesizes the default build hierarchically to 77,817 cells and
-flat to 64,888 cells. Before placement, the worst clk_sys setup slack is
-+189 ps (hierarchical) and +235 ps (flat) at the slow corner, the worst hold
-slack +31 ps at the fast corner, and clk_ref has more than 2.8 ns of setup
-slack.
+`make synth` synthesizes the default build hierarchically to 78,204 cells,
+and the flat synthesis of `make gls` gives 65,290 cells. Before placement the
+worst clk_sys setup slack at the slow corner is +143 ps (hierarchical) and
++233 ps (flat), both on the APB read path, the worst hold slack is +31 ps at
+the fast corner, and clk_ref has more than 2.8 ns of setup slack. Recovery,
+removal and the data pins fed only by a reset synchronizer are left to the
+placed design.
 
 `make gls` synthesizes the default build flat and runs one cocotb test on the
 netlist in Icarus Verilog with the platform's cell models, every flop starting
@@ -197,15 +199,15 @@ outside the zone, a software trip (through stage two and HALTED) and an
 amplitude fault, and recovers each time, with causes and positions checked
 against the model. brake_en_o, chain_en_o, nmi_o, sys_rst_req_o, pready_o,
 pslverr_o, enc0_ready_o and enc1_ready_o were known at every clk_sys edge
-after reset (3,956 clk_sys cycles). The trip latencies and the stage-two
-timing matched the RTL run of the same test. Four separate flops drive the
-four driver pins, which the flow's static timing engine checks on the
-netlist.
+after reset (7,718 edges over 3,956 clk_sys cycles). The trip latencies and
+the stage-two timing matched the RTL run of the same test. Four separate flops
+drive the four driver pins, which the flow's static timing engine checks on
+the netlist. The whole target took 12 minutes.
 
 ## Known Issues
 
-- The default build synthesizes to about 78,000 cells (hierarchical) and
-  65,000 (flat), against an expected 30,000 to 45,000. The motion unit, the
+- The default build synthesizes to 78,204 cells (hierarchical) and 65,290
+  (flat), against an expected 30,000 to 45,000. The motion unit, the
   two front ends and the CORDIC channel account for most of it, and their
   sizing has not been revisited.
 - With the exploration seed 204 (not in CI) the constrained-random test stops
