@@ -164,8 +164,10 @@ findings, their fixes and the tests that cover them are listed below.
    never be reached                                         A sweep of every normalized a shows z <= 1,  test_reciprocal_two_reach
                                                             so the saturation was removed and the bound
                                                             is asserted
-4  The stretch of a rst_sys_ni pulse while         Medium   None needed in the RTL                       test_reset_stretch_while_clock_stopped
-   clk_sys is stopped is covered by no test
+4  The stretch of a rst_sys_ni pulse while         Medium   None in the RTL. The test found the exit     test_reset_stretch_while_clock_stopped
+   clk_sys is stopped is covered by no test                 edge and NMI after a stage entry while
+                                                            clk_sys was stopped unstated, and both are
+                                                            now in the datasheet
 5  The top-level tests are directed, with random   Medium   Constrained-random test on fixed seeds with  test_random (tb_random), event counts among
    phases and values only                                   the model as the only source of expected     the cover points of make coverage
                                                             values
