@@ -167,9 +167,11 @@ the two channels, the motion unit and the encoder front end as macros. The
 register file cannot be a macro, because its encoder configuration output is
 an unpacked array, so it is laid out a second time among the top's own cells.
 
-The unit runs below were measured by `make pnr` (signoff timing after
-detailed routing, slack in ps). Every net is routed and the router reports no
-DRC violation.
+The runs below were measured by `make pnr` (signoff timing after detailed
+routing, worst clk_sys slack in ps, cells without fill and tap cells, the top's
+area with its macros). Every net is routed and the router reports no DRC
+violation. In the top run clk_ref has +2580 ps of setup slack at WC and +28 ps
+of hold slack at BC.
 
 | Block            | Cells  | Area (um2) | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Unrouted |
 |------------------|--------|------------|----------|----------|---------|---------|-----|----------|
@@ -178,11 +180,7 @@ DRC violation.
 | tks_motion       | 15,558 | 1,977.4    | +564.0   | +906.7   | +30.1   | +23.9   | 0   | 0        |
 | tks_enc_frontend | 9,076  | 1,133.7    | +512.8   | +884.1   | +29.5   | +25.0   | 0   | 0        |
 | tks_regfile      | 10,161 | 1,259.3    | +612.8   | +939.8   | +27.3   | +40.6   | 0   | 0        |
-
-The run of the rest of the top had been placed and globally routed, with a
-worst clk_sys setup slack of +7.3 ps at prdata_o[31] and no hold violation
-after global routing, but its detailed routing had not finished when these
-results were written, so the top has no signoff figures.
+| Top with macros  | 19,801 | 21,952.3   | +33.9    | +336.9   | +36.8   | +28.3   | 0   | 0        |
 
 `make synth` synthesizes the default build hierarchically to 78,204 cells,
 and the flat synthesis of `make gls` gives 65,290 cells. Before placement the
@@ -236,11 +234,9 @@ the netlist. The whole target took 12 minutes.
   the multiplier split and the latency.
 - The gate-level run is zero-delay, without SDF or timing checks, on the
   synthesized netlist of one build and one seed.
-- The layout of the rest of the top (the top with the two channels, the
-  motion unit and the encoder front end as macros) has not finished detailed
-  routing, so it has no signoff figures. Its global route left +7.3 ps of
-  clk_sys setup slack on the APB read path (prdata_o). `make pnr` has not run
-  from a clean build folder in one go; its runs were started one by one.
+- `make pnr` has not run from a clean build folder in one go. Its runs were
+  started one by one, and the detailed routing of the top was resumed once
+  after its process had been stopped.
 - The unit port budget of syn/unit.sdc was 40 % of the period at first. The
   encoder front end (-102 ps, configuration to loss_o) and the motion unit
   (-49 ps, disagree_o) missed it, and the budget was set to 30 %, where both
