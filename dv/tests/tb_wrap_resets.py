@@ -447,6 +447,13 @@ async def stretched_reset(scu, label, failures, pulse_delay_ps=SYS_PERIOD_PS):
     return edges
 
 
+async def check_reference_kept(scu, label, before, failures):
+    after = await reference_state(scu)
+    changed = [name for name in before if before[name] != after[name]]
+    if changed:
+        failures.append(f"{label}: reference registers changed: {changed}")
+
+
 @cocotb.test()
 async def test_reset_stretch_while_clock_stopped(dut):
     scu = await start(dut)
@@ -484,11 +491,7 @@ async def test_reset_stretch_while_clock_stopped(dut):
     # the system side first sees the stage level after its reset
     if not await scu.read("NMI") or not resolve(dut.nmi_o):
         failures.append("ARMED: no NMI for a stage-one entry first seen after the reset")
-    reference_after = await reference_state(scu)
-    if reference_after != reference_before:
-        changed = [name for name in reference_before
-                   if reference_before[name] != reference_after[name]]
-        failures.append(f"ARMED: reference registers changed: {changed}")
+    await check_reference_kept(scu, "ARMED", reference_before, failures)
     ref_cause = await scu.read("REF_CAUSE")
     state = await scu.escalation_state()
     print(f"STRETCH ARMED: REF_CAUSE 0x{ref_cause:03x}, state {model.STATE_NAMES.get(state)}")
@@ -533,11 +536,7 @@ async def test_reset_stretch_while_clock_stopped(dut):
                         f"SW_TRIP alone")
     if await scu.read("NMI") or resolve(dut.nmi_o):
         failures.append("SAFE: NMI pending after the stretched reset")
-    reference_after = await reference_state(scu)
-    if reference_after != reference_before:
-        changed = [name for name in reference_before
-                   if reference_before[name] != reference_after[name]]
-        failures.append(f"SAFE: reference registers changed: {changed}")
+    await check_reference_kept(scu, "SAFE", reference_before, failures)
     ref_cause = await scu.read("REF_CAUSE")
     state = await scu.escalation_state()
     print(f"STRETCH SAFE: REF_CAUSE 0x{ref_cause:03x}, state {model.STATE_NAMES.get(state)}")
