@@ -925,3 +925,564 @@ The sequence number of the challenge-response unit is held in
 ``g_chal_resp.u_chal_resp.sequence_q``. A value deposited there two or more
 reference cycles after a window start takes effect at the next window start,
 and the token of the current window is left as it was computed.
+
+Lockstep Checker
+================
+
+``tks_lockstep`` is a dual-core lockstep checker with rollback for the safety
+microcontroller of the drive ASIC. It is a block of its own and shares only the
+house primitives (assertion macros, synchronizers, reset synchronizer, RAM
+wrapper) with the supervisor described above.
+
+Two identical cores run the same program. The lead core talks to the system
+buses through the checker. The trail core runs SKEW cycles behind and receives
+exactly the inputs of the lead core, delayed by SKEW cycles. Its outputs never
+leave the checker. In every cycle the outputs of the trail core are compared
+with the lead core's outputs of SKEW cycles earlier.
+
+A difference is taken as a fault in one of the cores. The checker then rolls
+both cores back to a checkpoint, which is the architectural state after the
+last instruction whose retirement compared equal. The checkpoint is kept in a
+shadow state memory inside the checker, protected by SECDED. Both cores are
+flushed, their state is restored from the checkpoint and they restart, again
+SKEW cycles apart. A transient fault is corrected without software. A fault
+that returns too soon after a rollback is taken as permanent, and the checker
+then holds both cores and raises ``fatal_o``.
+
+A rollback is only sound if nothing that the faulty instructions did has left
+the core pair. Writes are therefore held in the checker until both cores agree
+on the write and on the retirement of the instruction that made it. Reads with
+possible side effects (outside the programmed memory windows) are held until
+both cores agree on them. Reads inside the memory windows and instruction
+fetches go out at once, because repeating them is harmless.
+
+The block has one clock (``clk_i``, 333 MHz, the cores' clock) and one
+asynchronous active-low reset (``rst_ni``). The registers are reached over
+APB4 on the same clock.
+
+Lockstep Parameters
+-------------------
+
+The parameters of ``tks_lockstep`` are listed below. The shipped builds are
+the default and the two corner builds SKEW-NSTATE-QUEUE_DEPTH 1-32-4 and
+4-64-12, with the other parameters at their defaults.
+
+=============== ============== ======= ===================================================
+Parameter       Range          Default Effect
+=============== ============== ======= ===================================================
+SKEW            1 to 4         2       Cycles by which the trail core runs behind the lead
+NSTATE          32 or 64       64      Architectural state entries per core
+QUEUE_DEPTH     4 to 16        12      Entries of the queue of writes and device reads
+MAX_BEATS       1 to 8         4       Retire beats per instruction at most
+MEM_WINDOWS     1 to 8         4       Programmable memory windows
+MAX_OUTSTANDING 1 to 8         4       Requests per system bus that may await a response
+IRQ_W           1 to 32        16      Interrupt lines delivered to the cores
+AUX_IN_W        1 to 32        8       Other core inputs, delayed like interrupts
+AUX_OUT_W       1 to 32        8       Other core outputs, compared every cycle
+STATE_RESET     NSTATE x 32    zeros   Reset value of each state entry, entry i in bits
+                bits                   [32i+31:32i], equal to the cores' reset state
+=============== ============== ======= ===================================================
+
+Addresses and data are 32 bits. ``I`` below stands for $clog2(NSTATE).
+
+Lockstep Ports
+--------------
+
+Every port is synchronous to ``clk_i`` except ``rst_ni``. The ports of one core
+are listed once with the prefix ``lead_``. The trail core has the same ports
+with the prefix ``trail_``.
+
+=============================== ========= ========== ====================================================
+Port                            Direction Width      Function
+=============================== ========= ========== ====================================================
+clk_i                           in        1          Clock
+rst_ni                          in        1          Asynchronous reset, active low
+paddr_i                         in        12         APB4 address
+psel_i, penable_i, pwrite_i     in        1          APB4 control
+pwdata_i                        in        32         APB4 write data
+pstrb_i                         in        4          APB4 write strobes
+pprot_i                         in        3          APB4 protection, ignored
+pready_o, pslverr_o             out       1          APB4 ready and error
+prdata_o                        out       32         APB4 read data
+boot_addr_i                     in        32         Restart address after reset, held static
+lead_fetch_req_valid_i          in        1          Fetch request valid
+lead_fetch_req_ready_o          out       1          Fetch request ready
+lead_fetch_req_addr_i           in        32         Fetch address
+lead_fetch_rsp_valid_o          out       1          Fetch response valid
+lead_fetch_rsp_data_o           out       32         Fetched word
+lead_fetch_rsp_error_o          out       1          Fetch error
+lead_data_req_valid_i           in        1          Data request valid
+lead_data_req_ready_o           out       1          Data request ready
+lead_data_req_addr_i            in        32         Data address
+lead_data_req_write_i           in        1          1 for a write
+lead_data_req_be_i              in        4          Byte enables
+lead_data_req_wdata_i           in        32         Write data
+lead_data_rsp_valid_o           out       1          Data response valid
+lead_data_rsp_rdata_o           out       32         Read data, zero for a write
+lead_data_rsp_error_o           out       1          Data error
+lead_retire_valid_i             in        1          Retire beat valid
+lead_retire_we_i                in        1          The beat writes a state entry
+lead_retire_index_i             in        I          State entry written
+lead_retire_data_i              in        32         Value written
+lead_retire_last_i              in        1          Last beat of the instruction
+lead_retire_next_pc_i           in        32         Next PC, on the last beat
+lead_retire_access_i            in        1          The instruction made a data request, on the last beat
+lead_aux_out_i                  in        AUX_OUT_W  Other core outputs, compared every cycle
+lead_irq_o                      out       IRQ_W      Interrupt lines (trail copy delayed by SKEW)
+lead_aux_in_o                   out       AUX_IN_W   Other core inputs (trail copy delayed by SKEW)
+lead_flush_o                    out       1          Flush
+lead_restore_valid_o            out       1          Restore the state entry below
+lead_restore_index_o            out       I          State entry restored
+lead_restore_data_o             out       32         Value restored
+lead_restart_o                  out       1          Restart, one cycle
+lead_restart_pc_o               out       32         Restart PC
+sys_fetch_req_valid_o           out       1          System fetch request valid
+sys_fetch_req_ready_i           in        1          System fetch request ready
+sys_fetch_req_addr_o            out       32         System fetch address
+sys_fetch_rsp_valid_i           in        1          System fetch response valid
+sys_fetch_rsp_data_i            in        32         System fetch data
+sys_fetch_rsp_error_i           in        1          System fetch error
+sys_data_req_valid_o            out       1          System data request valid
+sys_data_req_ready_i            in        1          System data request ready
+sys_data_req_addr_o             out       32         System data address
+sys_data_req_write_o            out       1          1 for a write
+sys_data_req_be_o               out       4          Byte enables
+sys_data_req_wdata_o            out       32         Write data
+sys_data_rsp_valid_i            in        1          System data response valid
+sys_data_rsp_rdata_i            in        32         System read data
+sys_data_rsp_error_i            in        1          System data error
+irq_i                           in        IRQ_W      System interrupts
+aux_i                           in        AUX_IN_W   Other core inputs
+irq_o                           out       1          Checker interrupt, level, meant to be wired into irq_i
+fatal_o                         out       1          Fatal fault, level, held until reset
+=============================== ========= ========== ====================================================
+
+The lead core receives ``irq_i`` and ``aux_i`` unchanged. The trail core
+receives every input of the lead core (request readies, responses, interrupts,
+aux inputs and restart) SKEW cycles later. Flush, restore and the restart PC
+reach both cores in the same cycle.
+
+Buses
+~~~~~
+
+Both core buses and both system buses follow one protocol. A request is held
+with a stable payload while valid is high and ready is low, and it is taken in
+a cycle in which both are high. Responses return one per request, in request
+order, without backpressure, at the earliest one cycle after the request was
+taken. A system bus must perform requests in the order it accepts them, so a
+read accepted after a write to the same word returns the written value.
+
+A request that the checker presents to a system bus stays until it is
+accepted, even across a flush. The checker then holds the request itself and
+drops its response. The fetch port passes the lead core's request through, so
+a lead core that changes a waiting fetch request (which the contract below
+forbids) changes it on the system bus too. Fetches have no side effects, and
+the comparison flags such a core.
+
+Core Contract
+~~~~~~~~~~~~~
+
+The checker works with any core that meets the rules below. They are
+requirements on the integrated core.
+
+#. The core is deterministic. Two cores that start from the same architectural
+   state and receive the same inputs in every cycle produce the same outputs in
+   every cycle.
+#. Every payload field of a valid request or retire beat has a defined value
+   (zero where the request or beat does not use it), because payloads are
+   compared while their valid is high.
+#. The retire stream reports every architectural state change in program
+   order, at most one beat per cycle and at most MAX_BEATS beats per
+   instruction. A beat writes at most one state entry. The last beat of an
+   instruction carries the next PC and the access flag, which is set when the
+   instruction made a data request. An instruction makes at most one data
+   request, data requests are made in program order, and there are no atomic
+   operations.
+#. An instruction whose data request has been answered retires within two
+   cycles of the answer, even while a younger request waits for ready. An
+   instruction that made a data request retires only after its response.
+#. Flush, high for one cycle, cancels every instruction in flight and every
+   request not yet accepted, discards the responses still owed to the core,
+   and returns every piece of microarchitectural state that can change the
+   core's outputs (predictors, buffers, caches) to its reset value. The core
+   then presents no request and no retire beat until it is restarted.
+#. While restore valid is high the core writes the given state entry. At
+   restart the core begins fetching at the restart PC. After reset the core
+   holds the STATE_RESET values and waits for a restart in the same way.
+#. Interrupts and aux inputs are level signals, sampled by the core only
+   through its inputs. Aux outputs are a function of the core's own state.
+#. Instruction fetches reach only memory without read side effects.
+   Self-modifying code must make a device read (or any read that waits for the
+   queue) between writing code and fetching it, because fetches do not wait
+   for queued writes.
+
+Comparison
+~~~~~~~~~~
+
+The outputs of a core form four groups. In every cycle the valid bit of each
+group is compared, and its payload is compared while the lead's delayed valid
+or the trail's valid is high. The aux group has no valid and is compared in
+every cycle. Payload bits are numbered as listed below, and this numbering is
+used by INJECT and the self-test.
+
+======= ========= ===============================================================
+Group   Code      Payload bits
+======= ========= ===============================================================
+FETCH   0         [31:0] address
+DATA    1         [31:0] address, [63:32] write data, [67:64] byte enables, [68] write
+RETIRE  2         [31:0] data, [63:32] next PC, [69:64] index (zero-extended),
+                  [70] we, [71] last, [72] access
+AUX     3         [AUX_OUT_W-1:0] aux outputs
+======= ========= ===============================================================
+
+Comparison is active in the RUN step only. A difference in an output that the
+lead core presents in cycle t is flagged at most SKEW + 2 cycles later. From
+the cycle it is flagged, no compare result counts as equal.
+
+Each group has two comparators, built as separate instances so that synthesis
+cannot merge them. The second compares inverted data. Outside the self-test
+both must agree in every cycle, and a disagreement is fatal (COMPARE).
+
+A data request counts as compared equal in the cycle its trail copy is taken
+(valid and ready high) and compares equal with no flag raised. A retire beat
+counts as compared equal when its comparison is equal with no flag raised. The
+instruction count (COUNT_INSTR) and the checkpoint advance on every last beat
+that compared equal.
+
+Data Port Ordering
+~~~~~~~~~~~~~~~~~~
+
+The data port applies these rules. The rules were model-checked before the
+data port was built (see the protocol models below).
+
+#. A data request of the lead core is taken into a two-entry request stage
+   whose ready is registered, so one request per cycle is taken without a
+   combinational path from the system bus to the core's ready. The stage
+   classifies the word address. An address inside an enabled memory window is
+   memory, every other address is device. At reset no window is enabled, so
+   every access is a device access until windows are programmed.
+#. A memory read is issued to the system at once, unless an older write to the
+   same word is still queued, in which case it waits until that write has been
+   issued (accepted by the system bus). It may pass older queued writes to
+   other words, and it never passes an older queued device read.
+#. Writes (to any address) and device reads enter the queue in program order
+   and leave it in order.
+#. A write is committed when its request has compared equal and the last
+   retire beat of its instruction has compared equal, both before any flag is
+   raised. The n-th data request in program order belongs to the n-th
+   instruction whose last beat has the access flag set. The instruction
+   enters the checkpoint at the same point. A committed write is never
+   executed again. Committed writes are issued in queue order.
+#. A device read is released when its request has compared equal, every older
+   queue entry has been issued, and no flag is raised.
+#. The core receives responses in request order, at most one per cycle. A
+   write is answered in the cycle after it enters the queue (posted), unless
+   an older read is still owed, in which case its answer waits its turn. Read
+   data that arrives while answers are owed ahead of it waits in a read
+   response buffer of MAX_OUTSTANDING entries, which is bypassed when it is
+   empty. A system error on a released write cannot reach its instruction any
+   more, so the address is recorded in BUS_ERR_ADDR, CAUSE.BUS_ERROR is set
+   and ``irq_o`` is raised. A system error on a read is passed to the core
+   with the response.
+#. From the cycle a flag is raised, nothing more is committed and no device
+   read is released. At the flush, entries that are not committed and the
+   contents of the request stage are dropped, and the link between requests
+   and retire beats starts again from zero. Committed writes are still issued
+   during the drain, because their instructions are inside the checkpoint.
+   Every issued request completes on the system bus, and responses owed to
+   the flushed cores are absorbed.
+#. A device read that has been released but whose instruction's last beat
+   has not yet compared equal cannot be repeated safely. A flag in that span
+   is fatal (DEVICE_READ), not a rollback.
+
+Instruction fetches go to the system in the same cycle, with no added latency,
+up to MAX_OUTSTANDING outstanding. After a flush the fetch port waits for every
+outstanding fetch response and drops it. Memory reads take at least one cycle
+more than on a direct connection (the request stage). A read whose response
+has posted answers owed ahead of it takes one cycle more for each.
+
+Rollback
+~~~~~~~~
+
+Retire beats that compared equal are held per instruction in a staging buffer
+of MAX_BEATS entries. Only when the last beat of the instruction has compared
+equal are its state writes passed to the shadow state, one per cycle in
+program order, and the checkpoint PC becomes that instruction's next PC. A
+flush discards the beats of an instruction whose last beat has not compared
+equal, so a checkpoint never holds part of an instruction. The shadow state
+holds NSTATE words of 32 data and 7 SECDED check bits. After reset it holds
+the STATE_RESET values and the checkpoint PC is ``boot_addr_i``.
+
+The recovery sequence runs through the steps below, which STATUS.STEP shows.
+
+======= ========= =================================================== ==================================
+Code    Step      What happens                                        Leaves when
+======= ========= =================================================== ==================================
+0       START     After reset, the shadow state is loaded with        Loaded, to RESTART
+                  STATE_RESET, one entry per cycle
+1       RUN       The cores run and are compared                      A flag, to FLUSH or FATAL
+2       FLUSH     Both cores flushed in one cycle, skew lines         After one cycle, to DRAIN
+                  cleared, uncommitted entries dropped
+3       DRAIN     Committed writes issued and answered, outstanding   All done, to RESTORE, or after
+                  fetches and reads answered and dropped, held        BUS_TIMEOUT cycles, fatal TIMEOUT
+                  requests accepted, complete instructions written
+                  to the shadow state
+4       RESTORE   NSTATE entries read, corrected and written to       All written, to RESTART, or a
+                  both cores, one per cycle                           double error, fatal CHECKPOINT
+5       RESTART   The lead core restarts at the checkpoint PC and     The trail core restarted, to RUN
+                  the trail core SKEW cycles later
+6       FATAL     Both cores held in flush, nothing issued            Reset only
+======= ========= =================================================== ==================================
+
+A flag is raised by a compare difference or by a parity error on the
+checker's own path that rolls back (section on protection below). From the
+flag until the trail core restarts, the request readies of both cores are
+low, as in reset, so no request made in the flag cycle or later enters the
+checker.
+
+A rollback takes at most NSTATE + MAX_BEATS + SKEW + 16 cycles from the
+later of the flag and the last outstanding system response to the lead
+core's restart.
+
+Each rollback is counted in COUNT_ROLLBACK and sets CAUSE.ROLLBACK. The retry
+policy counts consecutive rollbacks. At each flag in RUN, the count is first
+cleared if at least RETRY.WINDOW instructions compared equal since the last
+restart. If the count then equals RETRY.LIMIT, the fault is taken as
+permanent (fatal PERMANENT). Otherwise the count is incremented and the
+rollback proceeds. With a limit of L, the (L + 1)-th flag in a row within the
+window is therefore fatal after exactly L rollbacks. With CTRL.ROLLBACK_EN
+clear, every flag is fatal (MISMATCH).
+
+Fatal Causes
+~~~~~~~~~~~~
+
+In the FATAL step both cores are held in flush, nothing is issued on either
+system bus (a request already presented stays until accepted), ``fatal_o`` is
+high, ``irq_o`` is high and CAUSE.FATAL_CAUSE holds the cause. Only a reset
+leaves it. When several causes arise in one cycle, the lowest code is
+recorded.
+
+====== ============ ==============================================================
+Code   Cause        Condition
+====== ============ ==============================================================
+1      COMPARE      The two comparators of a group disagree outside a self-test cycle
+2      SELFTEST     A forced difference was not flagged during the self-test
+3      QUEUE        Parity error in a committed queue entry
+4      DEVICE_READ  A flag while a released device read awaits its last beat's compare
+5      CHECKPOINT   Double error in a restore read or in the checkpoint PC, or a
+                    parity error in the index of a staged beat
+6      PERMANENT    Retry limit reached
+7      TIMEOUT      DRAIN lasted more than BUS_TIMEOUT cycles
+8      MISMATCH     A flag with rollback disabled
+====== ============ ==============================================================
+
+Protection of the Checker's Own Path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The comparators tap the core ports, so an upset between that tap and the
+system bus or the cores would otherwise go unseen. Every register on those
+paths carries parity, or SECDED where it feeds the shadow state, and is
+checked where the value leaves. A value that fails its check is never issued,
+committed or delivered. The outcome of a single upset is listed below.
+
+======================= ==================================================================
+Store                   Outcome of a single-bit upset
+======================= ==================================================================
+Request stage           Parity error when the request leaves the stage, rollback
+Queue, not committed    Parity error (every occupied entry is checked in every cycle),
+                        rollback
+Queue, committed        Fatal QUEUE, because the instruction is inside the checkpoint
+Read response buffer    Parity error before delivery, rollback
+Held fetch (DRAIN)      CAUSE.PARITY is set, the held request is still presented until
+                        accepted and its response dropped, no further rollback
+Staging, data           Carried into the shadow state as a code word, corrected and
+                        counted at the next restore read
+Staging, index          Fatal CHECKPOINT when the beat is written to the shadow state
+Shadow state            Corrected and counted in COUNT_CORRECTED at the restore read,
+                        a double error is fatal CHECKPOINT
+Checkpoint PC           Corrected and counted when read for the restart, a double error
+                        is fatal CHECKPOINT
+======================= ==================================================================
+
+A parity error that rolls back sets CAUSE.PARITY and is handled as a flag. A
+parity error outside RUN sets CAUSE.PARITY and does not start a second
+rollback.
+
+The SECDED code word is {overall parity, check[5:0], data[31:0]}. Data bit j
+has the j-th six-bit column of weight two or more in increasing order (3, 5,
+6, 7, 9, ...), each check bit has a unit column, and the overall parity covers
+the other 38 bits.
+
+Self-Test and Fault Injection
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write of SELFTEST.START starts the self-test, which runs while the cores run.
+In each test cycle one comparator of one group sees a one-bit difference
+forced into one compared bit, with its valid forced, while the other
+comparator of that group checks the real outputs alone. The forced comparator
+must flag the difference. The test walks the valid bit and every payload bit
+of both comparators of every group, one bit per RUN cycle, which takes
+2 x (33 + 70 + 74 + AUX_OUT_W) RUN cycles, and pauses outside RUN. A bit that
+is not flagged is fatal (SELFTEST). Forced differences never raise a flag. At
+the end SELFTEST.STATE reads PASS.
+
+A write to INJECT with ARM set arms a one-shot fault. It flips payload bit BIT
+of group GROUP of core CORE at the checker input, at that core's next valid
+beat of the group presented while armed: for the fetch and data groups during
+the whole request (from its first valid cycle until it is taken), for the
+retire group during one beat and for the aux group during one cycle. The flip
+is applied before the value reaches the request stage, the queue, the system
+buses and the comparators, so a flip of the lead core's output is seen as a
+real fault would be, and the rollback must contain it. INJECT.ARM reads 1
+until the flip has been applied.
+
+Lockstep Registers
+------------------
+
+The register file is reached over APB4 with zero wait states. A write with
+PSTRB other than 0xF, a write to a read-only register, a write to a locked
+field and an access to an unmapped address complete with PSLVERR and change
+nothing. Reads have no side effects. The map is listed below (L marks fields
+locked by LOCK).
+
+====== ================ ====== ============ ===================================================
+Offset Register         Access Reset        Fields
+====== ================ ====== ============ ===================================================
+0x000  ID               RO     0x544B4C53   Block identifier
+0x004  HWCFG0           RO     build        [7:0] SKEW, [15:8] NSTATE, [23:16] QUEUE_DEPTH,
+                                            [31:24] MAX_BEATS
+0x008  HWCFG1           RO     build        [7:0] MEM_WINDOWS, [15:8] MAX_OUTSTANDING,
+                                            [23:16] IRQ_W, [31:24] AUX_IN_W
+0x00C  HWCFG2           RO     build        [7:0] AUX_OUT_W
+0x010  CTRL             RW L   0x00000001   [0] ROLLBACK_EN, [14:8] IRQ_EN for CAUSE[6:0]
+0x014  LOCK             RW     0            [0] LOCK, set only. A write while set is an error
+0x018  STATUS           RO     0            [2:0] STEP, [5:4] SELFTEST state, [8] LOCK,
+                                            [9] INJECT armed
+0x01C  CAUSE            W1C    0            [3:0] MISMATCH per group, [4] ROLLBACK,
+                                            [5] CORRECTED, [6] PARITY, [7] BUS_ERROR, W1C.
+                                            [8] FATAL, [15:12] FATAL_CAUSE, read-only
+0x020  RETRY            RW L   0x01000003   [7:0] LIMIT, [31:16] WINDOW
+0x024  BUS_TIMEOUT      RW L   0x00001000   [23:0] drain time-out in cycles
+0x028  SELFTEST         RW     0            [0] START, reads 0. [2:1] STATE
+0x02C  INJECT           RW     0            [0] ARM, [1] CORE (0 lead, 1 trail), [3:2] GROUP,
+                                            [14:8] BIT
+0x030  CHECKPOINT_PC    RO     boot         Checkpoint PC
+0x034  MISMATCH_PC      RO     0            Checkpoint PC at the last flag
+0x038  MISMATCH_GROUP   RO     0            [3:0] groups that differed at the last flag
+0x03C  BUS_ERR_ADDR     RO     0            Address of the last released write with an error
+0x040  COUNT_ROLLBACK   RO     0            Rollbacks, saturating
+0x044  COUNT_MISMATCH   RO     0            Flags raised by a compare difference, saturating
+0x048  COUNT_CORRECTED  RO     0            Corrected single errors, saturating
+0x04C  COUNT_INSTR      RO     0            Instructions whose last beat compared equal,
+                                            wrapping
+0x100  MEM_BASE[n]      RW L   0            [0] ENABLE, [31:2] base word address, n at 8n
+0x104  MEM_MASK[n]      RW L   0            [31:2] word address bits compared, n at 8n
+====== ================ ====== ============ ===================================================
+
+A word address A lies in window n when MEM_BASE[n].ENABLE is set and
+(A xor BASE) and MASK is zero in bits [31:2]. Bit 1 of MEM_BASE and bits
+[1:0] of MEM_MASK read as zero. Windows beyond MEM_WINDOWS are unmapped.
+
+``irq_o`` is high while ``fatal_o`` is high, while CAUSE.BUS_ERROR is set, or
+while a bit of CAUSE[6:0] is set whose CTRL.IRQ_EN bit is set. A write of
+INJECT whose BIT lies beyond the payload of its group, or a write of GROUP 3
+with BIT at or above AUX_OUT_W, completes with PSLVERR and arms nothing.
+SELFTEST.STATE codes are 0 IDLE, 1 RUNNING, 2 PASS and 3 FAIL. MISMATCH_GROUP
+is zero for a flag raised by a parity error.
+
+Lockstep Reset
+--------------
+
+``rst_ni`` resets every control register of the checker. While it is low no
+port accepts a transfer: the core request readies, the system request valids
+and ``pready_o`` are low, and flush is high to both cores. After it rises the
+checker is in START, flush stays high, the shadow state is loaded with
+STATE_RESET, and then the lead core restarts at ``boot_addr_i`` and the trail
+core SKEW cycles later. The cores must be reset with the checker. A reset in
+mid-traffic drops everything queued, including committed writes, and a
+request presented on a system bus is withdrawn. The reset is asserted
+asynchronously and must be released synchronously to ``clk_i``.
+
+Requests Meeting on One Resource
+--------------------------------
+
+The outcome where two requests meet on one address or resource is listed
+below.
+
+============================================== ==========================================================
+Requests                                       Outcome
+============================================== ==========================================================
+Memory read and a queued write to its word     The read waits until the write is issued, then reads
+                                               the written value
+Memory read and a queued write to another word The order is free, the read may go first
+Memory read and an older queued device read    The read waits until the device read is issued
+Commit and a flag in one cycle                 The flag wins, nothing is committed
+Device read release and a flag in one cycle    The flag wins, the read is not released
+Compare of a device read's last beat and a     The flag wins, fatal DEVICE_READ
+flag in one cycle
+Two flags from different groups, one cycle     One rollback, every differing group recorded
+Parity error and a compare flag, one cycle     One rollback, CAUSE.PARITY and the groups recorded
+A fatal cause and a flag in one cycle          FATAL
+W1C of a CAUSE bit and its event, one cycle    The bit stays set
+SELFTEST.START while the self-test runs        Ignored, no error
+Register write during the self-test            Takes effect, the test goes on
+Real difference during the self-test           Flag and rollback by the unforced comparator, the
+                                               test pauses and resumes after the restart
+INJECT while armed                             The new selection replaces the armed one
+INJECT and a rollback                          INJECT stays armed through the rollback and flips the
+                                               first matching valid beat after the restart, or the
+                                               beat under way when the flag was raised if it was
+                                               already applied
+Reset and anything                             Reset wins
+============================================== ==========================================================
+
+Lockstep Budgets
+----------------
+
+The figures below are targets of the block. Each is measured by a top-level
+test under ``make test``.
+
+==================================== =================================================================
+Item                                 Target
+==================================== =================================================================
+Clock                                333 MHz (3.0 ns) on ASAP7 at every corner
+Fetch latency added                  0 cycles
+Memory read latency added            1 cycle, plus one for each posted answer owed ahead
+Throughput                           One fetch and one data request per cycle. Back-to-back writes
+                                     with no stall at SKEW = 4 and QUEUE_DEPTH = 12, when the system
+                                     accepts one request per cycle
+Detection                            A differing output flagged at most SKEW + 2 cycles after the
+                                     lead core presented it
+Rollback                             At most NSTATE + MAX_BEATS + SKEW + 16 cycles from the later of
+                                     the flag and the last outstanding system response to the lead
+                                     core's restart
+==================================== =================================================================
+
+Lockstep Test Access
+--------------------
+
+Upsets are injected by the testbench by depositing a value into the storage
+below, with the occupancy signals telling which entries hold a value. A
+single flipped bit of an occupied entry is detected as stated in the
+protection table.
+
+=================================== ============================== =====================================
+Storage                             Occupancy                      Entry
+=================================== ============================== =====================================
+``u_dport.stage_q[i]``, 2 entries   ``u_dport.stage_valid``        Request with parity
+``u_dport.queue_q[i]``              ``u_dport.queue_valid``,       Request with parity
+                                    ``u_dport.queue_committed``
+``u_dport.rbuf_q[i]``               ``u_dport.rbuf_valid``         Read response with parity
+``u_fetch.held_q``                  ``u_fetch.held_valid``         Fetch request with parity
+``u_checkpoint.staging_q[i]``       ``u_checkpoint.staging_valid`` Beat, data as a code word, index
+                                                                   with parity
+``u_checkpoint.u_shadow.mem_q[i]``  every entry                    State entry i as a 39-bit code word
+``u_checkpoint.checkpoint_pc_q``    always                         Checkpoint PC as a 39-bit code word
+=================================== ============================== =====================================
+
+Each comparator holds its per-bit difference vector in ``diff``, bit b for
+payload bit b and the valid bit above the payload, in the instances
+``u_compare.u_fetch_a``, ``u_compare.u_fetch_b``, ``u_compare.u_data_a``,
+``u_compare.u_data_b``, ``u_compare.u_retire_a``, ``u_compare.u_retire_b``,
+``u_compare.u_aux_a`` and ``u_compare.u_aux_b``. Forcing a bit of ``diff`` to
+zero models a comparator bit stuck at equal.
