@@ -1089,8 +1089,9 @@ requirements on the integrated core.
    state and receive the same inputs in every cycle produce the same outputs in
    every cycle.
 #. Every payload field of a valid request or retire beat has a defined value
-   (zero where the request or beat does not use it), because payloads are
-   compared while their valid is high.
+   (zero where the request or beat does not use it). Payloads are compared
+   whole while their valid is high, and an unused field left to an unreset
+   register would raise false flags.
 #. The retire stream reports every architectural state change in program
    order, at most one beat per cycle and at most MAX_BEATS beats per
    instruction. A beat writes at most one state entry. The last beat of an
@@ -1307,6 +1308,15 @@ Checkpoint PC           Corrected and counted when read for the restart, a doubl
 A parity error that rolls back sets CAUSE.PARITY and is handled as a flag. A
 parity error outside RUN sets CAUSE.PARITY and does not start a second
 rollback.
+
+Every occupied queue entry is checked in every cycle, not only when it is
+issued. A check at issue alone would find an upset of an uncommitted write
+only after its commit, when its instruction is inside the checkpoint and the
+error can only be fatal. The staged data travels as a code word into the
+shadow state for the same reason, so a single upset there is corrected at the
+restore instead of ending the run. The held fetch exists only during DRAIN, so
+an upset in it cannot start a rollback of its own, and a fetch has no side
+effect.
 
 The SECDED code word is {overall parity, check[5:0], data[31:0]}. Data bit j
 has the j-th six-bit column of weight two or more in increasing order (3, 5,
