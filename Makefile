@@ -5,7 +5,7 @@
 PYTHON   ?= python3
 JOBS     ?= $(shell nproc)
 BUILD    ?= $(CURDIR)/build
-FILELIST := rtl/tks_scu.f
+FILELIST := rtl/scu/tks_scu.f
 
 # Shipped builds: SAMPLE_W HAS_DIVERSE HAS_CHAL_RESP HAS_ENC1
 BUILDS := 18-1-1-1 18-0-1-1 18-1-0-1 18-1-1-0 18-0-0-1 18-0-1-0 18-1-0-0 18-0-0-0 \

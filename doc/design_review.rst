@@ -13,7 +13,7 @@ faults they could show. The plan was then fixed. The table below keeps each
 finding with the fix and the test or run that covers it. Test names refer to
 the cocotb tests in dv/tests/tb_safety.py and dv/tests/tb_sample.py, the
 pytest items in dv/tests/test_model_accuracy.py and dv/unit/atan2, and the
-SymbiYosys jobs in formal/.
+SymbiYosys jobs in formal/scu/.
 
 == =============================================== ======== ============================================ ==============================================
 #  Failing case                                    Severity Fix                                          Test or run

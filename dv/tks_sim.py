@@ -24,19 +24,28 @@ OPT_MODEL = os.environ.get("TKS_OPT_MODEL", "-O1")
 OPT_RUNTIME = "-Os"
 
 
-def read_filelist(name):
-    """Sources of an rtl/*.f file list, entries relative to the repository."""
-    path = SRC_ROOT / "rtl" / name
+def read_filelist(name, incdirs=None):
+    """Sources of a file list, named relative to the repository, with -f lists followed."""
     files = []
-    for line in path.read_text().splitlines():
+    for line in (SRC_ROOT / name).read_text().splitlines():
         line = line.split("//")[0].strip()
         if not line:
             continue
         if line.startswith("-f "):
-            files += read_filelist(Path(line[3:].strip()).name)
-        elif not line.startswith("+incdir"):
+            files += read_filelist(line[3:].strip(), incdirs)
+        elif line.startswith("+incdir+"):
+            if incdirs is not None:
+                incdirs += [str(SRC_ROOT / folder) for folder in line[8:].split("+") if folder]
+        else:
             files.append(str(SRC_ROOT / line))
     return files
+
+
+def read_incdirs(name):
+    """Include folders of a file list and of the lists it names."""
+    incdirs = []
+    read_filelist(name, incdirs)
+    return list(dict.fromkeys(incdirs))
 
 
 # -----------------------------------------------------------------------------
@@ -59,9 +68,9 @@ def fingerprint(toplevel, sources, includes, parameters, build_args):
     return digest.hexdigest()
 
 
-def build(runner, toplevel, sources, parameters, build_args, build_dir):
+def build(runner, toplevel, sources, parameters, build_args, build_dir, includes=()):
     """Verilate and compile unless build.ok holds the same fingerprint."""
-    includes = [str(SRC_ROOT / "rtl")]
+    includes = list(dict.fromkeys([str(SRC_ROOT / "rtl" / "common"), *includes]))
     stamp = fingerprint(toplevel, sources, includes, parameters, build_args)
     done = build_dir / "build.ok"
     if done.exists() and done.read_text() == stamp and (build_dir / toplevel).exists():
@@ -100,7 +109,7 @@ def build(runner, toplevel, sources, parameters, build_args, build_dir):
 # -----------------------------------------------------------------------------
 
 def run(toplevel, sources, test_module, build_name, parameters=None,
-        testcase=None, seed=12345, test_dir=None, extra_args=()):
+        testcase=None, seed=12345, test_dir=None, extra_args=(), includes=()):
     """Build once per build_name and run the cocotb module; fail on any failed test."""
     parameters = parameters or {}
     build_dir = BUILD_ROOT / build_name
@@ -126,7 +135,7 @@ def run(toplevel, sources, test_module, build_name, parameters=None,
     # Parallel test processes share one build per configuration
     with open(build_dir / ".build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        build(runner, toplevel, sources, parameters, build_args, build_dir)
+        build(runner, toplevel, sources, parameters, build_args, build_dir, includes)
 
     # The language is named because a runner that skipped its build cannot
     # infer it from the sources.

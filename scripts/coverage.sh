@@ -31,7 +31,7 @@ if [ "$run_suite" = 1 ]; then
     mkdir -p "$sim"
     find "$sim" \( -name 'coverage*.dat' -o -name random_events.json \) -delete
     rm -f "$out"/merged.dat "$out"/*.info "$out"/pytest.* "$out"/rtl.*
-    sha1sum rtl/* > "$out/rtl.before"
+    find rtl -type f | sort | xargs sha1sum > "$out/rtl.before"
 
     start=$(date +%s)
     set +e
@@ -40,7 +40,7 @@ if [ "$run_suite" = 1 ]; then
     status=${PIPESTATUS[0]}
     set -e
     echo "$status" > "$out/pytest.status"
-    sha1sum rtl/* > "$out/rtl.after"
+    find rtl -type f | sort | xargs sha1sum > "$out/rtl.after"
     echo "coverage: suite took $(( $(date +%s) - start )) s with $jobs workers"
 fi
 
@@ -95,7 +95,7 @@ report=0
 python3 scripts/coverage_report.py \
     --info "$out/coverage.info" \
     --user "$out/user.info" \
-    --rtl "$repo/rtl" \
+    --rtl "$repo/rtl/scu" "$repo/rtl/common" \
     --waivers dv/coverage_waivers.txt \
     --events "$sim" \
     --work "$out/report" || report=$?

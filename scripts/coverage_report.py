@@ -57,9 +57,9 @@ def read_waivers(path, rtl):
         match = WAIVER.fullmatch(text)
         if not match:
             raise CoverageError(f'{where}: expected \'file "first text" [to "last text"]  # reason\'')
-        source = rtl / match["file"]
-        if not source.is_file():
-            raise CoverageError(f"{where}: no file {source}")
+        source = rtl.get(match["file"])
+        if source is None:
+            raise CoverageError(f"{where}: no file {match['file']} in the RTL folders")
         lines = source.read_text().splitlines()
         starts = [index for index, line in enumerate(lines, 1) if match["first"] in line]
         if len(starts) != 1:
@@ -114,9 +114,7 @@ def marked_sources(rtl, waivers, folder):
         else:
             marks[name][first] = "LCOV_EXCL_START"
             marks[name][last] = "LCOV_EXCL_STOP"
-    for source in rtl.iterdir():
-        if not source.is_file():
-            continue
+    for source in rtl.values():
         lines = source.read_text().splitlines()
         for line, marker in marks[source.name].items():
             lines[line - 1] += f"  // {marker}"
@@ -136,7 +134,7 @@ def cover_points(user_info, rtl):
     """Hit counts of the TKS_COVER points, named from the source text."""
     points = []
     for name, lines in sorted(read_info(user_info).items()):
-        text = (rtl / name).read_text().splitlines()
+        text = rtl[name].read_text().splitlines()
         for line, counts in sorted(lines.items()):
             label = f"line {line}"
             for index in range(line - 1, max(line - 1 - COVER_LOOKBACK, -1), -1):
@@ -152,13 +150,15 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--info", required=True, help="line and branch lcov file")
     parser.add_argument("--user", required=True, help="cover point lcov file")
-    parser.add_argument("--rtl", required=True, help="RTL source folder")
+    parser.add_argument("--rtl", required=True, nargs="+", help="RTL source folders")
     parser.add_argument("--waivers", required=True)
     parser.add_argument("--events", required=True, help="folder searched for random_events.json")
     parser.add_argument("--work", required=True, help="folder for marked sources and lcov files")
     args = parser.parse_args()
 
-    rtl = Path(args.rtl).resolve()
+    folders = [Path(folder).resolve() for folder in args.rtl]
+    rtl = {source.name: source for folder in folders for source in sorted(folder.iterdir())
+           if source.is_file()}
     work = Path(args.work).resolve()
     failed = False
     try:
@@ -181,7 +181,8 @@ def main():
         marked_sources(rtl, waivers, work / "src")
         filtered = work / "filtered.info"
         status, output = lcov("--rc", "c_file_extensions=sv,svh", "--filter", "region,branch_region",
-                              "--substitute", f"s#^\\Q{rtl}/\\E#{work / 'src'}/#",
+                              *(option for folder in folders for option in
+                                ("--substitute", f"s#^\\Q{folder}/\\E#{work / 'src'}/#")),
                               "--add-tracefile", args.info, "--output-file", str(filtered))
         if status != 0:
             raise CoverageError(f"lcov could not apply the waivers:\n{output}")

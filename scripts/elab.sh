@@ -15,7 +15,7 @@ command -v yosys > /dev/null || { echo "elab: yosys not found" >&2; exit 1; }
 echo "elab: build $1"
 # check -assert fails on combinational loops, undriven and multiply driven
 # nets; the select fails on any latch left after proc.
-script="read_slang -f rtl/tks_scu.f --top tks_scu -D SYNTHESIS"
+script="read_slang -f rtl/scu/tks_scu.f --top tks_scu -D SYNTHESIS"
 script+=" -G SAMPLE_W=$width -G HAS_DIVERSE=$diverse -G HAS_CHAL_RESP=$chal -G HAS_ENC1=$enc1;"
 script+=" hierarchy -check -top tks_scu; proc; flatten; opt_clean; check -assert;"
 script+=' select -assert-none t:$dlatch t:$adlatch t:$dlatchsr; stat'

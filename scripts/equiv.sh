@@ -14,12 +14,12 @@ mkdir -p "$out"
 out=$(cd "$out" && pwd)
 
 shopt -s nullglob
-proofs=(formal/equiv/mutant_*.eqy formal/equiv/mutant_*.sby)
+proofs=(formal/scu/equiv/mutant_*.eqy formal/scu/equiv/mutant_*.sby)
 [ "${#proofs[@]}" -gt 0 ] || { echo "equiv: no proofs found" >&2; exit 1; }
 if [ "$#" -gt 0 ]; then
   selected=()
   for id in "$@"; do
-    matches=(formal/equiv/mutant_"$id".[es][qb]y)
+    matches=(formal/scu/equiv/mutant_"$id".[es][qb]y)
     [ "${#matches[@]}" -eq 1 ] || { echo "equiv: no single proof for mutant $id" >&2; exit 1; }
     selected+=("${matches[@]}")
   done
@@ -83,7 +83,7 @@ prove() {
       ;;
     *.sby)
       prepare "$id" "$work" yes
-      cp "$proof" formal/equiv/mutant_"$id"_miter.sv "$work/"
+      cp "$proof" formal/scu/equiv/mutant_"$id"_miter.sv "$work/"
       (cd "$work" && timeout --foreground "${EQUIV_TIMEOUT:-3600}" sby -f -d sby "$name") > "$work/run.log" 2>&1 || true
       result=$(awk '{print $1}' "$work/sby/status" 2> /dev/null || echo ERROR)
       ;;

@@ -10,7 +10,7 @@ out="${TKS_BUILD:-build}/formal"
 mkdir -p "$out"
 
 shopt -s nullglob
-proofs=(formal/*.sby)
+proofs=(formal/scu/*.sby)
 [ "${#proofs[@]}" -gt 0 ] || { echo "formal: no proofs found" >&2; exit 1; }
 
 # -----------------------------------------------------------------------------

@@ -49,10 +49,11 @@ esac
 
 # TKS_GLS_SYN_DIR names a flat synthesis to reuse. Without it the netlist is
 # synthesized here, and again whenever a source is newer than it.
-sources=("$root/syn/config.mk" "$root/syn/constraint.sdc" "$root/rtl/tks_scu.f")
-while read -r file; do
-  sources+=("$root/$file")
-done < <(sed -n 's|^\(rtl/[^ ]*\.sv\).*|\1|p' "$root/rtl/tks_scu.f")
+sources=("$root/syn/scu/config.mk" "$root/syn/scu/constraint.sdc" "$root/rtl/scu/tks_scu.f"
+         "$root/rtl/common/tks_common.f")
+mapfile -t files < <("$root/scripts/filelist.py" rtl/scu/tks_scu.f)
+((${#files[@]} > 0)) || fail "no sources in rtl/scu/tks_scu.f"
+sources+=("${files[@]/#/$root/}")
 
 # The RTL is read at the start of synthesis, so a source edited during the
 # run makes it stale as well.
@@ -102,7 +103,7 @@ openroad -no_init -no_splash -exit "$build/write_netlist.tcl" > "$build/write_ne
 # Driver flops
 # -----------------------------------------------------------------------------
 
-(cd "$syn_dir" && make -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$root/syn/config.mk" \
+(cd "$syn_dir" && make -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$root/syn/scu/config.mk" \
   SYNTH_HIERARCHICAL=0 run RUN_SCRIPT="$root/dv/gls/driver_flops.tcl" \
   RUN_LOG_NAME_STEM=driver_flops) > "$build/driver_flops.log" 2>&1 ||
   fail "driver flop check failed, see $build/driver_flops.log"

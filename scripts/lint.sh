@@ -13,7 +13,7 @@ for tool in verilator slang; do
 done
 
 echo "lint: build $1"
-verilator --lint-only -Wall --top-module tks_scu rtl/lint.vlt -f rtl/tks_scu.f "${params[@]}"
+verilator --lint-only -Wall --top-module tks_scu rtl/scu/lint.vlt -f rtl/scu/tks_scu.f "${params[@]}"
 
-slang --quiet --top tks_scu -f rtl/tks_scu.f \
+slang --quiet --top tks_scu -f rtl/scu/tks_scu.f \
   -G SAMPLE_W="$width" -G HAS_DIVERSE="$diverse" -G HAS_CHAL_RESP="$chal" -G HAS_ENC1="$enc1"

@@ -5,7 +5,7 @@
 """Deliberate test bugs.
 
 draw: picks lines with shuf (half control, half datapath) and appends rows to
-      dv/mutants/mutants.tsv. Existing rows are never redrawn.
+      dv/mutants/scu.tsv. Existing rows are never redrawn.
 run:  applies each row whose unit is enabled to a copy of the sources and runs
       its catching test. A mutant is killed only when its build succeeded and
       the test failed. A build error or a wall-clock time-out is no kill.
@@ -24,8 +24,11 @@ import sys
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
+import filelist
+
 REPO = Path(__file__).resolve().parents[1]
-TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
+TABLE = REPO / "dv" / "mutants" / "scu.tsv"
+FILELIST = "rtl/scu/tks_scu.f"
 BUILD = Path(os.environ.get("TKS_BUILD", REPO / "build")) / "mutants"
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "ci", "waiver"]
 TIMEOUT_S = 900
@@ -61,12 +64,8 @@ SKIP = re.compile(
 
 
 def unit_files():
-    names = []
-    for line in (REPO / "rtl" / "tks_scu.f").read_text().splitlines():
-        line = line.split("//")[0].strip()
-        if line.endswith(".sv") and not line.endswith("_pkg.sv"):
-            names.append(line)
-    return names
+    sources, _ = filelist.read(FILELIST, REPO)
+    return [name for name in sources if name.endswith(".sv") and not name.endswith("_pkg.sv")]
 
 
 def first_operator(text):

@@ -148,14 +148,14 @@ for run in "${runs[@]}"; do
     done
     clean_run tks_scu
     echo "pnr: top with ${#macros[@]} units as macros"
-    config=("DESIGN_CONFIG=$root/syn/config.mk" "BLOCKS=${macros[*]}")
+    config=("DESIGN_CONFIG=$root/syn/scu/config.mk" "BLOCKS=${macros[*]}")
     "${flow[@]}" "${config[@]}" finish > "$build/top.log" 2>&1 ||
       fail "top failed, see $build/top.log"
   else
-    [[ -f $root/syn/$run/config.mk ]] || fail "no config for unit $run"
+    [[ -f $root/syn/scu/$run/config.mk ]] || fail "no config for unit $run"
     clean_run "tks_scu_$run"
     echo "pnr: unit $run"
-    config=("DESIGN_CONFIG=$root/syn/$run/config.mk")
+    config=("DESIGN_CONFIG=$root/syn/scu/$run/config.mk")
     "${flow[@]}" "${config[@]}" generate_abstract > "$build/$run.log" 2>&1 ||
       fail "$run failed, see $build/$run.log"
 

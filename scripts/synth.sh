@@ -30,7 +30,7 @@ case "$build/" in
   "$root"/*) fail "build folder $build lies inside the repository" ;;
 esac
 
-flow=(make -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$root/syn/config.mk"
+flow=(make -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$root/syn/scu/config.mk"
       "NUM_CORES=$cores" "SYNTH_CANONICALIZE_TCL=$build/canonicalize.tcl")
 timing=$build/timing
 rm -rf "$timing"

@@ -61,7 +61,7 @@ def run_rtl(build, test_dir):
 
     tks_sim.run(
         toplevel=TOPLEVEL,
-        sources=tks_sim.read_filelist("tks_scu.f"),
+        sources=tks_sim.read_filelist("rtl/scu/tks_scu.f"),
         test_module=TEST_MODULE,
         build_name=BUILD_NAME,
         test_dir=test_dir,

@@ -10,8 +10,8 @@ from cocotb.triggers import ReadOnly
 from cocotb.utils import get_sim_time
 
 import encoder_stim as stim
-from model import regs_model as model
-from model import sample_model as sm
+from model.scu import regs_model as model
+from model.scu import sample_model as sm
 from safety_probe import LatencyProbe, PinWatch, report_latency
 from scu_seq import pins_high
 from tb_env import REG

@@ -4,7 +4,7 @@
 
 import numpy as np
 
-from model import atan2_model
+from model.scu import atan2_model
 
 DEFAULT_RADIUS = 0.75
 EXACT_SEARCH = ((0, 1), (1, 0), (0, -1), (-1, 0), (1, 1), (-1, -1), (1, -1), (-1, 1),

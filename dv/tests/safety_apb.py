@@ -9,7 +9,7 @@ import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
-from model.regs_model import BRIDGE_PERFORM_EDGE
+from model.scu.regs_model import BRIDGE_PERFORM_EDGE
 
 ACCESS_LIMIT = 4000
 REFERENCE_BASE = 0x800

@@ -7,7 +7,7 @@ import math
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
-from model.regs_model import LATENCY_LIMIT
+from model.scu.regs_model import LATENCY_LIMIT
 from safety_apb import LevelMonitor, now_ps, resolve
 from tb_env import SYS_PERIOD_PS
 

@@ -12,7 +12,7 @@ from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from model import regs_model as model  # noqa: E402
+from model.scu import regs_model as model  # noqa: E402
 from safety_apb import ApbDriver, EdgeCounter, resolve  # noqa: E402
 from tb_env import REG, Tb  # noqa: E402
 

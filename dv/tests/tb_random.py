@@ -16,10 +16,10 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import encoder_stim as stim  # noqa: E402
-from model import regs_model as rm  # noqa: E402
-from model import sample_model as sm  # noqa: E402
-from model.regs_model import ARMED, MASK32, SAFE, STAGE1, STAGE2  # noqa: E402
-from model.scu_model import READBACK, REFCLK_MISS, Divergence, ScuModel  # noqa: E402
+from model.scu import regs_model as rm  # noqa: E402
+from model.scu import sample_model as sm  # noqa: E402
+from model.scu.regs_model import ARMED, MASK32, SAFE, STAGE1, STAGE2  # noqa: E402
+from model.scu.scu_model import READBACK, REFCLK_MISS, Divergence, ScuModel  # noqa: E402
 from safety_apb import LevelMonitor, now_ps, resolve  # noqa: E402
 from scu_seq import Scu  # noqa: E402
 from tb_env import REF_PERIOD_PS, REG, SYS_PERIOD_PS  # noqa: E402

@@ -9,7 +9,7 @@ from cocotb.clock import Clock
 from cocotb.handle import ArrayObject
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
-from model import regs_model as model
+from model.scu import regs_model as model
 from safety_apb import LevelMonitor, now_ps, resolve
 from safety_probe import LatencyProbe, PinWatch, cycles_between, pins_low, report_latency
 from scu_seq import QUIET_REFERENCE, Scu, pins_high

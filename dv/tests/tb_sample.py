@@ -12,8 +12,8 @@ from cocotb.triggers import Event, ReadOnly, RisingEdge
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import encoder_stim as stim  # noqa: E402
-from model import sample_model as sm  # noqa: E402
-from model.atan2_model import corner_pairs, random_pairs  # noqa: E402
+from model.scu import sample_model as sm  # noqa: E402
+from model.scu.atan2_model import corner_pairs, random_pairs  # noqa: E402
 from safety_apb import resolve  # noqa: E402
 from scu_seq import QUIET_REFERENCE, Scu  # noqa: E402
 from tb_env import REG  # noqa: E402

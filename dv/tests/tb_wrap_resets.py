@@ -5,7 +5,7 @@
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
-from model import regs_model as model
+from model.scu import regs_model as model
 from safety_apb import now_ps, resolve
 from safety_probe import PinWatch, cycles_between, pins_low
 from scu_seq import QUIET_REFERENCE, pins_high

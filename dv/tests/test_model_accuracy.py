@@ -10,7 +10,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from model import atan2_model as model  # noqa: E402
+from model.scu import atan2_model as model  # noqa: E402
 
 CHANNELS = ("cordic", "rma")
 MISS_RATE = 1e-4

@@ -40,7 +40,7 @@ def test_random(build, seed):
     name = build_name(build)
     tks_sim.run(
         toplevel="tks_scu",
-        sources=tks_sim.read_filelist("tks_scu.f"),
+        sources=tks_sim.read_filelist("rtl/scu/tks_scu.f"),
         test_module="tb_random",
         build_name=name,
         parameters={"SAMPLE_W": width, "HAS_DIVERSE": diverse, "HAS_CHAL_RESP": chal,

@@ -90,7 +90,7 @@ def test_top_sample(build, testcase, monkeypatch):
     width, diverse, chal, enc1 = build
     tks_sim.run(
         toplevel="tks_scu",
-        sources=tks_sim.read_filelist("tks_scu.f"),
+        sources=tks_sim.read_filelist("rtl/scu/tks_scu.f"),
         test_module="tb_sample",
         build_name=name,
         parameters={

@@ -35,7 +35,7 @@ def test_wrap_resets(group):
     name = build_name(DEFAULT)
     tks_sim.run(
         toplevel="tks_scu",
-        sources=tks_sim.read_filelist("tks_scu.f"),
+        sources=tks_sim.read_filelist("rtl/scu/tks_scu.f"),
         test_module="tb_wrap_resets",
         build_name=name,
         parameters={"SAMPLE_W": width, "HAS_DIVERSE": diverse, "HAS_CHAL_RESP": chal,

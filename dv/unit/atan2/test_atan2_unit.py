@@ -10,7 +10,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
-from model import atan2_model as model
+from model.scu import atan2_model as model
 
 CLOCK_PS = 3000
 MISMATCH_LOG = 40

@@ -18,9 +18,10 @@ DV = HERE.parents[1]
 sys.path.insert(0, str(DV))
 
 import tks_sim  # noqa: E402
-from model import atan2_model as model  # noqa: E402
+from model.scu import atan2_model as model  # noqa: E402
 
-RTL = tks_sim.SRC_ROOT / "rtl"
+RTL = tks_sim.SRC_ROOT / "rtl" / "scu"
+COMMON = tks_sim.SRC_ROOT / "rtl" / "common"
 SOURCES = ("tks_rma_pkg.sv", "tks_tblpoly.sv", "tks_delay.sv", "tks_rma_atan2.sv")
 ALL_WIDTHS = range(10, 25)
 BUDGET_TERMS = ("RecipError", "MulError", "AtanError", "ErrorBound")
@@ -84,14 +85,14 @@ def elaborate_verilator(folder, width, output):
     tree = output / "verilator.tree.json"
     command = ["verilator", "--json-only", "--top-module", "tks_rma_atan2",
                "--Mdir", str(output / "verilator"), "--json-only-output", str(tree),
-               f"-I{folder}", f"-GSAMPLE_W={width}",
+               f"-I{folder}", f"-I{COMMON}", f"-GSAMPLE_W={width}",
                f"-GLATENCY={model.cordic_latency(width)}", *source_paths(folder)]
     return subprocess.run(command, capture_output=True, text=True), tree
 
 
 def elaborate_slang(folder, width, output):
     tree = output / "slang.ast.json"
-    command = ["slang", "--quiet", "--top", "tks_rma_atan2", "-I", str(folder),
+    command = ["slang", "--quiet", "--top", "tks_rma_atan2", "-I", str(folder), "-I", str(COMMON),
                "-G", f"SAMPLE_W={width}", "-G", f"LATENCY={model.cordic_latency(width)}",
                "--ast-json", str(tree), "--ast-json-scope", "tks_rma_atan2",
                *source_paths(folder)]
@@ -204,8 +205,9 @@ def test_error_budget_can_fail(tmp_path):
     require_tools()
     folder = tmp_path / "rtl"
     folder.mkdir()
-    for name in (*SOURCES, "tks_assert.svh"):
+    for name in SOURCES:
         shutil.copy(RTL / name, folder / name)
+    shutil.copy(COMMON / "tks_assert.svh", folder / "tks_assert.svh")
     top = folder / "tks_rma_atan2.sv"
     text = top.read_text()
     assert text.count(BUDGET_CHECK) == 1, f"{BUDGET_CHECK} not found once in {top.name}"

@@ -13,10 +13,10 @@ DV = HERE.parents[1]
 sys.path.insert(0, str(DV))
 
 import tks_sim  # noqa: E402
-from model import atan2_model as model  # noqa: E402
+from model.scu import atan2_model as model  # noqa: E402
 
-RTL = tks_sim.SRC_ROOT / "rtl"
-FILELIST = "tks_atan2.f"
+RTL = tks_sim.SRC_ROOT / "rtl" / "scu"
+FILELIST = "rtl/scu/tks_atan2.f"
 
 LATENCY_VARIABLE = "TKS_ATAN2_LATENCY"
 
@@ -28,7 +28,7 @@ TOPLEVELS = {
 
 def channel_sources(channel):
     """Sources of one channel, from the file list once it exists."""
-    if (RTL / FILELIST).exists():
+    if (tks_sim.SRC_ROOT / FILELIST).exists():
         return tks_sim.read_filelist(FILELIST)
 
     cordic_stages = sorted(path.name for path in RTL.glob("tks_cordic_*.sv")

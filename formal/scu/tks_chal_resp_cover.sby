@@ -10,7 +10,7 @@ read_slang -D SYNTHESIS tks_pkg.sv tks_chal_resp.sv tks_chal_resp_formal.sv --to
 prep -top tks_chal_resp_formal
 
 [files]
-rtl/tks_pkg.sv
-rtl/tks_chal_resp.sv
-rtl/tks_assert.svh
-formal/tks_chal_resp_formal.sv
+rtl/scu/tks_pkg.sv
+rtl/scu/tks_chal_resp.sv
+rtl/common/tks_assert.svh
+formal/scu/tks_chal_resp_formal.sv

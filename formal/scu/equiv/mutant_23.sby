@@ -16,9 +16,9 @@ read_slang -D SYNTHESIS -I gold -I gate \
 prep -top mutant_23_miter
 
 [files]
-gold/tks_pkg.sv        gold/rtl/tks_pkg.sv
-gold/tks_assert.svh    gold/rtl/tks_assert.svh
-gold/tks_chal_resp.sv  gold/rtl/tks_chal_resp.sv
-gate/tks_assert.svh    gate/rtl/tks_assert.svh
-gate/tks_chal_resp.sv  gate/rtl/tks_chal_resp.sv
+gold/tks_pkg.sv        gold/rtl/scu/tks_pkg.sv
+gold/tks_assert.svh    gold/rtl/common/tks_assert.svh
+gold/tks_chal_resp.sv  gold/rtl/scu/tks_chal_resp.sv
+gate/tks_assert.svh    gate/rtl/common/tks_assert.svh
+gate/tks_chal_resp.sv  gate/rtl/scu/tks_chal_resp.sv
 mutant_23_miter.sv     mutant_23_miter.sv

@@ -9,4 +9,4 @@ lint_off -rule SYNCASYNCNET
 
 // The package names every register offset for reference, while the register
 // files decode the covered configuration words as indexed blocks.
-lint_off -rule UNUSEDPARAM -file "*rtl/tks_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/scu/tks_pkg.sv"

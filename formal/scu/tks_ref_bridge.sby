@@ -11,9 +11,9 @@ read_slang -D SYNTHESIS tks_pkg.sv tks_sync2.sv tks_rst_sync.sv tks_ref_bridge.s
 prep -top tks_ref_bridge_formal
 
 [files]
-rtl/tks_pkg.sv
-rtl/tks_sync2.sv
-rtl/tks_rst_sync.sv
-rtl/tks_ref_bridge.sv
-rtl/tks_assert.svh
-formal/tks_ref_bridge_formal.sv
+rtl/scu/tks_pkg.sv
+rtl/common/tks_sync2.sv
+rtl/common/tks_rst_sync.sv
+rtl/scu/tks_ref_bridge.sv
+rtl/common/tks_assert.svh
+formal/scu/tks_ref_bridge_formal.sv

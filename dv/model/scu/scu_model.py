@@ -4,9 +4,9 @@
 
 import itertools
 
-from model import regs_model as rm
-from model import sample_model as sm
-from model.regs_model import (ARMED, HALTED, MASK32, SAFE, STAGE1, STAGE2, ReferenceModel,
+from model.scu import regs_model as rm
+from model.scu import sample_model as sm
+from model.scu.regs_model import (ARMED, HALTED, MASK32, SAFE, STAGE1, STAGE2, ReferenceModel,
                               RegisterModel, Window, WindowTiming)
 
 # System causes outside the sample path

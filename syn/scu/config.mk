@@ -2,9 +2,9 @@
 # config.mk : OpenROAD flow configuration for tks_scu on ASAP7
 # =============================================================================
 
-TKS_ROOT    := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-TKS_FILES   := $(shell sed -n 's|^\(rtl/[^ ]*\.sv\).*|\1|p' $(TKS_ROOT)/rtl/tks_scu.f)
-TKS_INCDIRS := $(shell sed -n 's|^+incdir+\([^ ]*\).*|\1|p' $(TKS_ROOT)/rtl/tks_scu.f)
+TKS_ROOT    := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+TKS_FILES   := $(shell $(TKS_ROOT)/scripts/filelist.py rtl/scu/tks_scu.f)
+TKS_INCDIRS := $(shell $(TKS_ROOT)/scripts/filelist.py --incdirs rtl/scu/tks_scu.f)
 
 # -----------------------------------------------------------------------------
 # Design
@@ -17,7 +17,7 @@ export DESIGN_NICKNAME         = tks_scu
 export VERILOG_FILES           = $(addprefix $(TKS_ROOT)/,$(TKS_FILES))
 export VERILOG_INCLUDE_DIRS    = $(addprefix $(TKS_ROOT)/,$(TKS_INCDIRS))
 export VERILOG_DEFINES         = -D SYNTHESIS
-export SDC_FILE                = $(TKS_ROOT)/syn/constraint.sdc
+export SDC_FILE                = $(TKS_ROOT)/syn/scu/constraint.sdc
 
 # -----------------------------------------------------------------------------
 # Synthesis
@@ -52,9 +52,9 @@ export SKIP_LAST_GASP          = 1
 
 export NUM_CORES               ?= 4
 
-export POST_PDN_TCL            = $(TKS_ROOT)/syn/connect_kept.tcl
-export PRE_CTS_TCL             = $(TKS_ROOT)/syn/kept_lift.tcl
-export POST_CTS_TCL            = $(TKS_ROOT)/syn/kept_restore.tcl
+export POST_PDN_TCL            = $(TKS_ROOT)/syn/scu/connect_kept.tcl
+export PRE_CTS_TCL             = $(TKS_ROOT)/syn/scu/kept_lift.tcl
+export POST_CTS_TCL            = $(TKS_ROOT)/syn/scu/kept_restore.tcl
 
 # -----------------------------------------------------------------------------
 # Unit runs
@@ -66,7 +66,7 @@ export POST_CTS_TCL            = $(TKS_ROOT)/syn/kept_restore.tcl
 ifneq ($(TKS_UNIT),)
   export DESIGN_NAME           = $(TKS_UNIT)
   export DESIGN_NICKNAME       = tks_scu_$(TKS_UNIT)
-  export SDC_FILE              = $(TKS_ROOT)/syn/unit.sdc
+  export SDC_FILE              = $(TKS_ROOT)/syn/scu/unit.sdc
   export VERILOG_TOP_PARAMS    = $(TKS_UNIT_PARAMS)
   export SYNTH_HIERARCHICAL    = 0
   export CORE_UTILIZATION      = $(TKS_UNIT_UTIL)
@@ -86,7 +86,7 @@ endif
 # macro cells. A unit source read alongside fails in the slang blackbox
 # pass, which cannot turn the real localparams of the CORDIC into bits.
 ifneq ($(BLOCKS),)
-  export VERILOG_FILES         = $(filter-out $(patsubst %,$(TKS_ROOT)/rtl/%.sv,$(BLOCKS)), \
+  export VERILOG_FILES         = $(filter-out $(patsubst %,$(TKS_ROOT)/rtl/scu/%.sv,$(BLOCKS)), \
                                    $(addprefix $(TKS_ROOT)/,$(TKS_FILES)))
   export SYNTH_HIERARCHICAL    = 0
   export WC_LIB_FILES          = $(WC_NLDM_LIB_FILES) \

@@ -5,12 +5,12 @@
 # With SYNTHESIS defined the assertion and its only input net are gone
 
 [gold]
-read_slang -D SYNTHESIS -I gold/rtl gold/rtl/tks_pkg.sv gold/rtl/tks_crc_scan.sv gold/rtl/tks_regfile.sv --top tks_regfile
+read_slang -D SYNTHESIS -I gold/rtl/common gold/rtl/scu/tks_pkg.sv gold/rtl/scu/tks_crc_scan.sv gold/rtl/scu/tks_regfile.sv --top tks_regfile
 prep -top tks_regfile
 memory_map
 
 [gate]
-read_slang -D SYNTHESIS -I gate/rtl gate/rtl/tks_pkg.sv gate/rtl/tks_crc_scan.sv gate/rtl/tks_regfile.sv --top tks_regfile
+read_slang -D SYNTHESIS -I gate/rtl/common gate/rtl/scu/tks_pkg.sv gate/rtl/scu/tks_crc_scan.sv gate/rtl/scu/tks_regfile.sv --top tks_regfile
 prep -top tks_regfile
 memory_map
 

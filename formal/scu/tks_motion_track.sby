@@ -10,7 +10,7 @@ read_slang -D SYNTHESIS tks_pkg.sv tks_motion_track.sv tks_motion_track_formal.s
 prep -top tks_motion_track_formal
 
 [files]
-rtl/tks_pkg.sv
-rtl/tks_motion_track.sv
-rtl/tks_assert.svh
-formal/tks_motion_track_formal.sv
+rtl/scu/tks_pkg.sv
+rtl/scu/tks_motion_track.sv
+rtl/common/tks_assert.svh
+formal/scu/tks_motion_track_formal.sv

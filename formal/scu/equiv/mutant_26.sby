@@ -16,9 +16,9 @@ read_slang -D SYNTHESIS -I gold -I gate \
 prep -top mutant_26_miter
 
 [files]
-gold/tks_pkg.sv            gold/rtl/tks_pkg.sv
-gold/tks_assert.svh        gold/rtl/tks_assert.svh
-gold/tks_motion_xcheck.sv  gold/rtl/tks_motion_xcheck.sv
-gate/tks_assert.svh        gate/rtl/tks_assert.svh
-gate/tks_motion_xcheck.sv  gate/rtl/tks_motion_xcheck.sv
+gold/tks_pkg.sv            gold/rtl/scu/tks_pkg.sv
+gold/tks_assert.svh        gold/rtl/common/tks_assert.svh
+gold/tks_motion_xcheck.sv  gold/rtl/scu/tks_motion_xcheck.sv
+gate/tks_assert.svh        gate/rtl/common/tks_assert.svh
+gate/tks_motion_xcheck.sv  gate/rtl/scu/tks_motion_xcheck.sv
 mutant_26_miter.sv         mutant_26_miter.sv

@@ -7,12 +7,12 @@
 # builds it), so the index warning is silenced on both sides.
 
 [gold]
-read_slang -Wno-index-oob -D SYNTHESIS -I gold/rtl gold/rtl/tks_pkg.sv gold/rtl/tks_crc_scan.sv gold/rtl/tks_ref_regs.sv --top tks_ref_regs
+read_slang -Wno-index-oob -D SYNTHESIS -I gold/rtl/common gold/rtl/scu/tks_pkg.sv gold/rtl/scu/tks_crc_scan.sv gold/rtl/scu/tks_ref_regs.sv --top tks_ref_regs
 prep -top tks_ref_regs
 memory_map
 
 [gate]
-read_slang -Wno-index-oob -D SYNTHESIS -I gate/rtl gate/rtl/tks_pkg.sv gate/rtl/tks_crc_scan.sv gate/rtl/tks_ref_regs.sv --top tks_ref_regs
+read_slang -Wno-index-oob -D SYNTHESIS -I gate/rtl/common gate/rtl/scu/tks_pkg.sv gate/rtl/scu/tks_crc_scan.sv gate/rtl/scu/tks_ref_regs.sv --top tks_ref_regs
 prep -top tks_ref_regs
 memory_map
 

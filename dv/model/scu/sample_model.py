@@ -6,7 +6,7 @@ from dataclasses import dataclass, replace
 
 import numpy as np
 
-from model import atan2_model
+from model.scu import atan2_model
 
 POS_BITS = 32
 SPEED_FRACTION = 16

@@ -9,7 +9,7 @@ read_slang -D SYNTHESIS tks_pkg.sv tks_escalation.sv tks_escalation_formal.sv --
 prep -top tks_escalation_formal
 
 [files]
-rtl/tks_pkg.sv
-rtl/tks_escalation.sv
-rtl/tks_assert.svh
-formal/tks_escalation_formal.sv
+rtl/scu/tks_pkg.sv
+rtl/scu/tks_escalation.sv
+rtl/common/tks_assert.svh
+formal/scu/tks_escalation_formal.sv

@@ -72,13 +72,13 @@ test that uses it, and the builds share one compiler cache.
 
 | Target   | What it runs                                                                 |
 |----------|------------------------------------------------------------------------------|
-| lint     | Verilator -Wall and slang on every shipped build, waivers in rtl/lint.vlt    |
+| lint     | Verilator -Wall and slang on every shipped build, waivers in rtl/scu/lint.vlt |
 | elab     | Yosys read_slang on every shipped build, no latch, loop, undriven or multiply driven net |
 | test     | Model accuracy, atan2 unit testbenches and top-level cocotb tests (pytest), directed and constrained-random |
 | coverage | The test suite with line and branch coverage from verilator_coverage and lcov, waivers in dv/coverage_waivers.txt anchored to source text, the cover points and the random test's event counts |
 | latency  | Worst trip latency of each path, read from the simulation logs              |
-| formal   | SymbiYosys proofs in formal/                                                 |
-| mutants  | The one-line RTL mutants of dv/mutants/mutants.tsv against their tests, and the equivalence proofs of the survivors |
+| formal   | SymbiYosys proofs in formal/scu/                                             |
+| mutants  | The one-line RTL mutants of dv/mutants/scu.tsv against their tests, and the equivalence proofs of the survivors |
 | synth    | OpenROAD flow synthesis and static timing of the default build on ASAP7, hierarchical and flat (not in CI) |
 | pnr      | OpenROAD flow layout of the default build on ASAP7, unit by unit (not in CI) |
 | gls      | Gate-level cocotb run of the flat netlist in Icarus from X, and the driver flop check (not in CI) |
@@ -147,7 +147,7 @@ constrained-random test runs five fixed seeds (four at SAMPLE_W = 18, one at
 
 `make coverage` measured 99.0 % of the RTL lines and 93.9 % of its branches
 after the waivers (lcov counts each branch once per instance and build), and
-hit all 7 cover points. Every proof in formal/ passes under `make formal`
+hit all 7 cover points. Every proof in formal/scu/ passes under `make formal`
 (watchdog, escalation, token rules with the sequence wrap, and the bridge in
 prove mode, the speed filter state at SAMPLE_W = 24). `make mutants` killed 23
 of the 30 mutants with their tests, 5 were proved equivalent and 2 are waived
@@ -156,13 +156,13 @@ with their reasons in the table.
 ## Layout
 
 The default build passes 40,000 cells, so `make pnr` lays it out unit by
-unit with the stock OpenROAD flow, from syn/config.mk. The CORDIC channel,
+unit with the stock OpenROAD flow, from syn/scu/config.mk. The CORDIC channel,
 the reciprocal-multiply-arctangent channel, the motion unit, one encoder front
 end (both instances are the same module) and the register file are each laid
 out alone, with the parameters that the default top passes and the unit
-constraints of syn/unit.sdc (clk_sys at 3,000 ps, every port at 30 % of the
+constraints of syn/scu/unit.sdc (clk_sys at 3,000 ps, every port at 30 % of the
 period maximum and 5 % minimum). The rest of the top is laid out with
-syn/constraint.sdc through the flow's own hierarchical support (BLOCKS), with
+syn/scu/constraint.sdc through the flow's own hierarchical support (BLOCKS), with
 the two channels, the motion unit and the encoder front end as macros. The
 register file cannot be a macro, because its encoder configuration output is
 an unpacked array, so it is laid out a second time among the top's own cells.
@@ -237,7 +237,7 @@ the netlist. The whole target took 12 minutes.
 - `make pnr` has not run from a clean build folder in one go. Its runs were
   started one by one, and the detailed routing of the top was resumed once
   after its process had been stopped.
-- The unit port budget of syn/unit.sdc was 40 % of the period at first. The
+- The unit port budget of syn/scu/unit.sdc was 40 % of the period at first. The
   encoder front end (-102 ps, configuration to loss_o) and the motion unit
   (-49 ps, disagree_o) missed it, and the budget was set to 30 %, where both
   met timing. The paths between the units are timed only in the top run.
