@@ -391,6 +391,7 @@ class CoreModel:
         self.max_beats = max_beats
         self.name = name
         self.errors = []
+        self.tolerate_stray = False
         self.stats = Counter()
         self.cycle = 0
         self.out = CoreOut()
@@ -417,6 +418,7 @@ class CoreModel:
         self.flush()
 
     def flush(self):
+        self.tolerate_stray = False
         self.running = False
         self.halted = False
         self.spec = list(self.arch)
@@ -475,6 +477,8 @@ class CoreModel:
         if inp.flush:
             self.flush()
             self.apply_restore(inp)
+            if inp.restart:
+                self.restart(inp.restart_pc)
             return
         self.apply_restore(inp)
         if not self.running:
@@ -505,6 +509,8 @@ class CoreModel:
     def check_stray(self, inp):
         # A response with nothing owed to the core means the checker failed to
         # absorb it after a flush
+        if self.tolerate_stray:
+            return
         if inp.fetch_rsp_valid:
             self.errors.append(f"cycle {self.cycle}: fetch response to an idle core")
         if inp.data_rsp_valid:
@@ -519,7 +525,8 @@ class CoreModel:
             out.fetch_req_valid = 0
         if inp.fetch_rsp_valid:
             if not self.fetch_outstanding:
-                self.errors.append(f"cycle {self.cycle}: fetch response with none owed")
+                if not self.tolerate_stray:
+                    self.errors.append(f"cycle {self.cycle}: fetch response with none owed")
                 return
             addr, epoch = self.fetch_outstanding.popleft()
             if epoch == self.epoch and not self.halted:
@@ -535,7 +542,8 @@ class CoreModel:
             out.data_req_valid = 0
         if inp.data_rsp_valid:
             if not self.data_outstanding:
-                self.errors.append(f"cycle {self.cycle}: data response with none owed")
+                if not self.tolerate_stray:
+                    self.errors.append(f"cycle {self.cycle}: data response with none owed")
                 return
             entry = self.data_outstanding.popleft()
             access = entry.outcome.access

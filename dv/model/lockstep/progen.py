@@ -87,6 +87,15 @@ def state_reset(nstate, seed):
     return values
 
 
+# Seed of the STATE_RESET values that the top-level test builds are made with
+BUILD_RESET_SEED = 0x51A7E
+
+
+def build_state_reset(nstate):
+    """STATE_RESET values of the test builds of the top."""
+    return state_reset(nstate, BUILD_RESET_SEED + nstate)
+
+
 def state_reset_literal(values):
     """STATE_RESET as a Verilog sized hex literal, entry i in bits [32i+31:32i]."""
     packed = 0
