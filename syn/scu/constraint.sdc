@@ -8,7 +8,11 @@ current_design tks_scu
 # Clocks
 # -----------------------------------------------------------------------------
 
-set sys_period 3000
+# The flow takes the delay target of technology mapping from the first
+# clk_period setting or clock period option in this file, so clk_period
+# comes first and no comment may quote the option
+set clk_period 3000
+set sys_period $clk_period
 set ref_period 40000
 
 create_clock -name clk_sys -period $sys_period [get_ports clk_sys_i]

@@ -6,8 +6,10 @@
 # Clock
 # -----------------------------------------------------------------------------
 
-# Every unit runs on clk_sys alone, at the period of the top
-set sys_period 3000
+# Every unit runs on clk_sys alone, at the period of the top. The flow takes
+# the delay target of technology mapping from clk_period.
+set clk_period 3000
+set sys_period $clk_period
 
 create_clock -name clk_sys -period $sys_period [get_ports clk_i]
 
