@@ -1,0 +1,16 @@
+[options]
+mode cover
+depth 100
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS tks_ls_pkg.sv tks_ls_recovery.sv tks_ls_recovery_formal.sv --top tks_ls_recovery_formal
+prep -top tks_ls_recovery_formal
+
+[files]
+rtl/lockstep/tks_ls_pkg.sv
+rtl/lockstep/tks_ls_recovery.sv
+rtl/common/tks_assert.svh
+formal/lockstep/tks_ls_recovery_formal.sv
