@@ -1117,6 +1117,12 @@ requirements on the integrated core.
    queue) between writing code and fetching it, because fetches do not wait
    for queued writes.
 
+Lockstep Operation
+------------------
+
+The checker's behaviour between the ports is described below, from the
+comparison to the rollback and the protection of its own path.
+
 Comparison
 ~~~~~~~~~~
 
@@ -1201,6 +1207,190 @@ up to MAX_OUTSTANDING outstanding. After a flush the fetch port waits for every
 outstanding fetch response and drops it. Memory reads take at least one cycle
 more than on a direct connection (the request stage). A read whose response
 has posted answers owed ahead of it takes one cycle more for each.
+
+Data Port Protocol Models
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ordering and replay rules of the data port are checked by two Murphi
+models with Rumur 2025.02.02. Both run at SKEW = 1 with a queue of two entries.
+``make model`` runs them through ``scripts/model.sh``, which fails on any
+error, on a cover that is not reached, on a time-out of five minutes per model
+and on any line of the verifier's report that it does not recognize. Deadlock
+is checked in the stuck mode, and a liveness property requires that from every
+reachable state the run can still complete or end fatal.
+
+The message-level model (``formal/lockstep/murphi/ls_message.m``) runs two
+cores through a fixed program of seven instructions over two memory words and
+one device register whose read returns a counter and increments it. Either
+core may suffer one transient fault at any step: any other request payload
+(write flag, address, data), a differing retire beat, or a wrong result that
+the core keeps and reports. The trail core replays the lead core's steps with
+the same inputs, at most two steps behind, and the comparators see each step's
+outputs in order. Every access that reaches the system is checked against the
+fault-free run at the moment it is made, so the memory and the device see
+exactly the fault-free sequence in program order. At the end of the run the
+registers of both cores, the checkpoint, both memory words and the device
+counter must equal the fault-free values.
+
+The pipeline model (``formal/lockstep/murphi/ls_dport_pipe.m``) follows the data
+port cycle by cycle for every program of four requests drawn from reads and
+writes of two words and device reads (625 programs). It contains the
+two-entry request stage with registered ready, the hazard check, the queue,
+compare flags SKEW + 1 cycles after the lead output, commit and release, one
+answer per cycle in request order with posted writes and a read-response
+buffer of MAX_OUTSTANDING = 2 entries, a system bus with free ready and
+response delay, and the flush, drain, restore and restart steps. One mismatch
+may be flagged in any cycle of RUN. A read returns the identity of the last
+write to its word, which is checked against the program.
+
+The checked properties are listed in the following table.
+
+================================================ ============= =============
+Property                                         ls_message    ls_dport_pipe
+================================================ ============= =============
+System accesses equal the fault-free sequence    yes           yes
+No write issued before its instruction compared  yes           yes
+Committed writes issued once, in program order   yes           yes
+Device reads never repeated                      yes           yes
+Reads return the data of the last older write    yes           yes
+Responses in request order, each exactly once    one owed      yes
+No response delivered to a flushed core          yes           yes
+Read-response buffer never overflows             not modelled  yes
+Final state equals the fault-free run            yes           yes
+Fatal end only with a released device read       yes           yes
+No deadlock, run always completes or ends fatal  yes           yes
+================================================ ============= =============
+
+The size of each run on two threads is given below.
+
+============= =========== ============ ===========
+Model         States      Rules fired  Time
+============= =========== ============ ===========
+ls_message    2,511       5,317        below 1 s
+ls_dport_pipe 939,325     5,123,450    43 to 51 s
+============= =========== ============ ===========
+
+Each model also requires a set of cases to be reached. The message-level model
+reaches a memory read held by a queued write, a committed write issued during
+the drain, an absorbed read response, a completed run after a rollback and a
+fatal DEVICE_READ end. The pipeline model reaches, in addition, read data held
+behind a posted answer (R1 owed, W2 posted, R3, with R1 and R3 answered in
+consecutive cycles), a memory read passing a queued write to the other word,
+a request presented in the flag cycle, and a request held on the system bus
+across the flush.
+
+Limits of the Models
+^^^^^^^^^^^^^^^^^^^^
+
+The models leave out the following, which the top-level tests must cover.
+
+* One retire beat per instruction. Multi-beat instructions and the staging
+  buffer are not modelled.
+* No branches, so a fault changes values but never the instruction sequence.
+  Faults on valid bits (a spurious or missing request or beat) are not
+  modelled.
+* In the message-level model each core has one data request outstanding.
+  Response order with several owed answers is covered by the pipeline model.
+* The pipeline model abstracts the fault to a mismatch flagged in any RUN
+  cycle, with the trail core an exact copy of the lead core. A retire beat
+  follows its answer after any delay of one cycle or more, which contains
+  the two-cycle bound of the core contract. RESTORE takes one cycle.
+* SKEW = 1, QUEUE_DEPTH = 2, MAX_OUTSTANDING = 2, one fault per run, so the
+  retry policy is not reached.
+* Parity and SECDED, bus errors, time-outs, reset and the fetch port are not
+  modelled. Writes to device addresses take the same path as memory writes.
+* There is no latency or throughput property. The read latency budget is
+  measured by the top-level tests.
+
+Rules Fixed by the Models
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Where the plan was silent, the models fix the rules below, which are part of
+this specification.
+
+#. More than one device read can be released before the first retires,
+   because a pipelined core may present a second device read before the first
+   is answered. The DEVICE_READ span is open from the first release until the
+   last beat of the youngest released device read has compared equal. The
+   checker keeps the link of the youngest released device read.
+#. A device read is released when it is first presented to the system bus,
+   not when the bus accepts it. A request held on the bus must still be
+   accepted after a flush, so a mismatch while a released device read waits
+   for ready is fatal (DEVICE_READ).
+#. Every mismatch in the DEVICE_READ span is fatal, including a mismatch on a
+   younger instruction's request or beat, because the device read's
+   instruction then never enters the checkpoint.
+#. Nothing leaves the request stage in the flush cycle, neither to the queue
+   nor to the bus. The stage is emptied at the end of that cycle.
+#. One request is presented to the system bus at a time. A presented request
+   that is not accepted is held until it is. Otherwise the queue head is
+   presented before a memory read from the request stage, because every queue
+   entry is older than every stage entry.
+#. A request is issued only while fewer than MAX_OUTSTANDING requests await a
+   response, counting a response in the same cycle as free. With this limit
+   the read-response buffer of MAX_OUTSTANDING entries never overflows, so it
+   needs no separate credit.
+#. A memory read that must wait (same-word write or any device read queued)
+   waits at the head of the request stage and holds back younger requests.
+#. A retire compare that commits a write also advances the checkpoint in the
+   same cycle, and the committed write may be presented in that cycle.
+#. Answers are delivered to the lead core in the flag cycle. From the flush
+   cycle on, nothing is delivered. The answer order and the read-response
+   buffer are cleared at the flush, and every outstanding response is
+   absorbed.
+#. A posted write answer carries read data of zero.
+
+Scenarios from the Models
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+No counterexample was found against the rules as finally stated. The first
+versions of the pipeline model failed on the two scenarios below, which led to
+rules 1 and 2 above. They and a third scenario from the message-level model
+end fatal by design and should be replayed by the top-level tests.
+
+#. Two device reads D0 and D1 are presented in consecutive cycles with the
+   system ready low, then ready high. D0 is released and accepted, and D1 is
+   released in the next cycle before D0 is answered. A mismatch flagged after
+   D0's beat has compared equal but before D1's has must end fatal
+   (DEVICE_READ), and the device must see each read once.
+#. A device read is presented to the system bus while its ready is low, and a
+   mismatch is flagged in the next cycle. The end is fatal (DEVICE_READ), and
+   the held device read is accepted once.
+#. A device read is released and answered, the lead core presents the next
+   store before the device read's beat has compared, and a fault is injected
+   into that store's request. The end is fatal (DEVICE_READ), not a rollback,
+   although the fault was in the store.
+
+Checks of the Models
+^^^^^^^^^^^^^^^^^^^^
+
+Each model was run with one rule broken in a copy. The results are listed
+below. Two changes give no counterexample, and the reasons are given.
+
+============= ================================================= ====================================================
+Model         Rule broken                                       Result
+============= ================================================= ====================================================
+ls_message    Commit on the request compare alone               Write issued twice after a rollback, access differs
+                                                                from the fault-free run
+ls_message    Device read released past an older queued write   Device read reaches the system before STORE MEM1
+ls_message    Rollback instead of fatal DEVICE_READ             Device read repeated after the drain
+ls_message    Link not restarted at the flush                   Deadlock, a write is never committed
+ls_message    No same-word hazard check                         Stale read, wrong write data reaches memory
+ls_dport_pipe Commit on the request compare alone               Write issued before its instruction compared
+ls_dport_pipe Device read released in the flag cycle            Fatal without a device read released before the
+                                                                flag
+ls_dport_pipe Posted answer passes an owed read                 Response out of request order
+ls_dport_pipe No same-word hazard check                         Read returns stale data
+ls_dport_pipe Link not restarted at the flush                   Committed write not found in the queue
+ls_dport_pipe Request stage kept across the flush               A request from before the flag is answered after
+                                                                the restart, read data out of order
+ls_dport_pipe Stage accepts in the flag cycle and is kept       Read data out of order, the flag-cycle request
+                                                                reaches the restarted run
+ls_dport_pipe Stage accepts in the flag cycle only              No counterexample, the flush empties the stage and
+                                                                nothing leaves it in the flush cycle (rule 4)
+ls_dport_pipe Read-response buffer never bypassed               No counterexample, the bypass saves one cycle and
+                                                                the model has no latency property
+============= ================================================= ====================================================
 
 Rollback
 ~~~~~~~~
