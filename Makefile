@@ -1,15 +1,46 @@
 # =============================================================================
-# Makefile : lint, elaboration, tests, coverage, formal, mutants, synthesis
+# Makefile : checks, tests and implementation of every block
 # =============================================================================
 
 PYTHON   ?= python3
 JOBS     ?= $(shell nproc)
 BUILD    ?= $(CURDIR)/build
-FILELIST := rtl/scu/tks_scu.f
 
-# Shipped builds: SAMPLE_W HAS_DIVERSE HAS_CHAL_RESP HAS_ENC1
-BUILDS := 18-1-1-1 18-0-1-1 18-1-0-1 18-1-1-0 18-0-0-1 18-0-1-0 18-1-0-0 18-0-0-0 \
-          10-1-1-1 16-1-1-1 24-1-1-1
+# -----------------------------------------------------------------------------
+# Blocks
+# -----------------------------------------------------------------------------
+
+# BLOCK on the command line picks the blocks of a target
+BLOCKS    := scu lockstep
+BLOCK     ?= $(BLOCKS)
+
+# make ci runs only the blocks whose RTL, tests and proofs are in place
+CI_BLOCKS := scu
+
+# Shipped builds, one value per parameter of scripts/block.sh
+scu_BUILDS      := 18-1-1-1 18-0-1-1 18-1-0-1 18-1-1-0 18-0-0-1 18-0-1-0 18-1-0-0 18-0-0-0 \
+                   10-1-1-1 16-1-1-1 24-1-1-1
+lockstep_BUILDS := 2-64-12 1-32-4 4-64-12
+
+# pytest selections
+scu_TESTS       := $(filter-out dv/tests/test_ls_%,$(wildcard dv/tests/test_*.py)) dv/unit/atan2
+lockstep_TESTS  := $(wildcard dv/tests/test_ls_*.py) $(wildcard dv/unit/lockstep)
+
+unknown := $(filter-out $(BLOCKS),$(BLOCK))
+ifneq ($(unknown),)
+  $(error unknown block $(unknown), the blocks are $(BLOCKS))
+endif
+ifeq ($(strip $(BLOCK)),)
+  $(error BLOCK names no block)
+endif
+
+# Targets that exist for some blocks only take those by default, and fail
+# when another block is named on the command line
+ifeq ($(origin BLOCK),file)
+  only = $(filter $(1),$(BLOCK))
+else
+  only = $(if $(filter-out $(1),$(BLOCK)),$(error $@: nothing to run for $(filter-out $(1),$(BLOCK))),$(BLOCK))
+endif
 
 export TKS_BUILD := $(BUILD)
 export JOBS
@@ -18,62 +49,76 @@ export JOBS
 # unchanged model files are compiled once per run.
 export CCACHE_DIR ?= $(BUILD)/ccache
 
-.PHONY: all ci lint elab test coverage latency formal mutants synth pnr gls clean
+.PHONY: all ci lint elab test coverage latency formal mutants synth pnr gls model clean
 
 all: ci
 
 # The coverage target runs the whole test suite with coverage on, so it
 # stands in for test here and the suite runs once.
-ci: lint elab coverage latency formal mutants
+ci:
+	$(MAKE) BLOCK="$(CI_BLOCKS)" lint elab coverage latency formal mutants
 
 # -----------------------------------------------------------------------------
 # Static checks
 # -----------------------------------------------------------------------------
 
+# The format check and the lint builds all run before the target fails
 lint:
-	@printf '%s\n' $(BUILDS) | xargs -P $(JOBS) -n 1 scripts/lint.sh
+	@status=0; \
+	$(foreach block,$(BLOCK),scripts/format_check.sh $(block) || status=1;) \
+	printf '%s\n' $(foreach block,$(BLOCK),$(addprefix $(block):,$($(block)_BUILDS))) | \
+	  xargs -P $(JOBS) -n 1 scripts/lint.sh || status=1; \
+	exit $$status
 
 elab:
-	@printf '%s\n' $(BUILDS) | xargs -P $(JOBS) -n 1 scripts/elab.sh
+	@printf '%s\n' $(foreach block,$(BLOCK),$(addprefix $(block):,$($(block)_BUILDS))) | \
+	  xargs -P $(JOBS) -n 1 scripts/elab.sh
 
 # -----------------------------------------------------------------------------
 # Simulation
 # -----------------------------------------------------------------------------
 
 test:
-	$(PYTHON) -m pytest -q -n $(JOBS) -p no:cacheprovider dv
+	@set -e; $(foreach block,$(BLOCK),scripts/test.sh $(block) $($(block)_TESTS);)
 
 coverage:
-	scripts/coverage.sh
+	@set -e; $(foreach block,$(BLOCK),scripts/coverage.sh $(block) $($(block)_TESTS);)
 
 # Worst trip latency of each path, from the logs of the last simulation run
 latency:
-	$(PYTHON) scripts/latency_report.py $(BUILD)
+	@set -e; $(foreach block,$(call only,scu),$(PYTHON) scripts/latency_report.py $(BUILD);)
 
 # -----------------------------------------------------------------------------
 # Formal and mutation
 # -----------------------------------------------------------------------------
 
 formal:
-	scripts/formal.sh
+	@set -e; $(foreach block,$(BLOCK),scripts/formal.sh $(block);)
 
 mutants:
-	$(PYTHON) scripts/mutants.py run
-	scripts/equiv.sh
+	@set -e; $(foreach block,$(BLOCK),$(PYTHON) scripts/mutants.py run --block $(block); \
+	  scripts/equiv.sh --block $(block);)
 
 # -----------------------------------------------------------------------------
 # Implementation
 # -----------------------------------------------------------------------------
 
 synth:
-	scripts/synth.sh
+	@set -e; $(foreach block,$(BLOCK),scripts/synth.sh $(block);)
 
 pnr:
-	scripts/pnr.sh
+	@set -e; $(foreach block,$(call only,scu),scripts/pnr.sh;)
 
 # Gate-level run of the flat netlist, slow, so it stays out of ci
 gls:
-	scripts/gls.sh
+	@set -e; $(foreach block,$(call only,scu),scripts/gls.sh;)
+
+# -----------------------------------------------------------------------------
+# Models
+# -----------------------------------------------------------------------------
+
+model:
+	scripts/model.sh
 
 clean:
 	rm -rf $(BUILD)

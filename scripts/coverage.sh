@@ -5,17 +5,25 @@
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
+usage="usage: scripts/coverage.sh BLOCK [--report-only | TEST...]"
+block=${1:?$usage}
+shift
+source scripts/block.sh
+
 repo=$PWD
 build=${TKS_BUILD:-$repo/build}
-out=$build/coverage
+out=$build/coverage/$block
 sim=$out/sim
 jobs=${JOBS:-$(nproc)}
 
-case "${1:-}" in
-    "")            run_suite=1 ;;
-    --report-only) run_suite=0 ;;
-    *)             echo "usage: scripts/coverage.sh [--report-only]" >&2; exit 2 ;;
-esac
+if [ "${1:-}" = --report-only ]; then
+    run_suite=0
+elif [ "$#" -gt 0 ]; then
+    run_suite=1
+else
+    echo "coverage: no tests selected for $block" >&2
+    exit 1
+fi
 
 for tool in verilator verilator_coverage lcov python3; do
     command -v "$tool" > /dev/null || { echo "coverage: $tool not found" >&2; exit 1; }
@@ -36,7 +44,7 @@ if [ "$run_suite" = 1 ]; then
     start=$(date +%s)
     set +e
     TKS_COVERAGE=1 TKS_BUILD="$sim" python3 -m pytest -q -n "$jobs" -p no:cacheprovider \
-        --junitxml="$out/pytest.xml" dv 2>&1 | tee "$out/pytest.log"
+        --junitxml="$out/pytest.xml" "$@" 2>&1 | tee "$out/pytest.log"
     status=${PIPESTATUS[0]}
     set -e
     echo "$status" > "$out/pytest.status"
@@ -90,14 +98,18 @@ verilator_coverage --filter-type user --write-info "$out/user.info" "$out/merged
 # Report
 # -----------------------------------------------------------------------------
 
-echo "coverage: merged ${#data[@]} data files"
+# Only the supervisor has a constrained-random test with event counts
+events=()
+[ "$block" = scu ] && events=(--events "$sim")
+
+echo "coverage: merged ${#data[@]} data files of $block"
 report=0
 python3 scripts/coverage_report.py \
+    --block "$block" \
     --info "$out/coverage.info" \
     --user "$out/user.info" \
-    --rtl "$repo/rtl/scu" "$repo/rtl/common" \
     --waivers dv/coverage_waivers.txt \
-    --events "$sim" \
+    "${events[@]}" \
     --work "$out/report" || report=$?
 
 if [ "$status" -ne 0 ]; then

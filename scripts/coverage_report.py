@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# coverage_report.py : RTL coverage figures from lcov, waivers, cover points
+# coverage_report.py : RTL coverage figures from lcov tracefiles
 # =============================================================================
 
 import argparse
@@ -12,11 +12,10 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
-TARGET = 90
-WAIVER = re.compile(r'(?P<file>[\w.]+)\s+"(?P<first>[^"]+)"(?:\s+to\s+"(?P<last>[^"]+)")?'
+TARGET = 90.0
+REPO = Path(__file__).resolve().parents[1]
+WAIVER = re.compile(r'(?P<file>[\w./]+)\s+"(?P<first>[^"]+)"(?:\s+to\s+"(?P<last>[^"]+)")?'
                     r'\s+#\s*(?P<reason>\S.*)')
-SUMMARY = re.compile(r"^\s*(?P<kind>lines|branches)\.+:\s*(?P<percent>[\d.]+)% "
-                     r"\((?P<hit>\d+) of (?P<total>\d+) ", re.MULTILINE)
 COVER = re.compile(r"`TKS_COVER\(\s*(\w+)")
 COVER_LOOKBACK = 5
 
@@ -26,28 +25,52 @@ class CoverageError(Exception):
 
 
 # -----------------------------------------------------------------------------
-# Input
+# Tracefiles
 # -----------------------------------------------------------------------------
 
-def read_info(path):
-    """Line and branch points of an lcov file, as {source: {line: [counts]}}."""
-    points = defaultdict(lambda: defaultdict(list))
+def read_tracefile(path):
+    """Records of an lcov tracefile as {source: {tag: [values]}}."""
+    records = defaultdict(lambda: defaultdict(list))
     source = None
     for raw in Path(path).read_text().splitlines():
         tag, _, value = raw.partition(":")
         if tag == "SF":
-            source = Path(value).name
-        elif tag == "DA":
-            line, count = value.split(",")[:2]
-            points[source][int(line)].append(int(count))
-        elif tag == "BRDA":
-            line, _, _, count = value.split(",")
-            points[source][int(line)].append(0 if count == "-" else int(count))
-    return points
+            source = Path(value).resolve()
+        elif tag != "end_of_record" and source is not None:
+            records[source][tag].append(value)
+    if not records:
+        raise CoverageError(f"{path} holds no source records")
+    return records
 
 
-def read_waivers(path, rtl):
-    """Waived spans as (file, first, last, reason), checked against the RTL."""
+def totals(records):
+    """Line and branch totals from the LF, LH, BRF and BRH records."""
+    sums = {}
+    for tag in ("LF", "LH", "BRF", "BRH"):
+        sums[tag] = sum(int(value) for fields in records.values() for value in fields[tag])
+    if not sums["LF"]:
+        raise CoverageError("the tracefile counts no lines")
+    return sums
+
+
+def points(fields):
+    """Hit counts of each line, from its DA and BRDA records."""
+    counts = defaultdict(list)
+    for value in fields["DA"]:
+        line, count = value.split(",")[:2]
+        counts[int(line)].append(int(count))
+    for value in fields["BRDA"]:
+        line, _, _, count = value.split(",")
+        counts[int(line)].append(0 if count == "-" else int(count))
+    return counts
+
+
+# -----------------------------------------------------------------------------
+# Waivers
+# -----------------------------------------------------------------------------
+
+def read_waivers(path, block, sources):
+    """Waived spans of the block's sources, each anchored to source text."""
     waivers = []
     for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
         text = raw.strip()
@@ -57,14 +80,18 @@ def read_waivers(path, rtl):
         match = WAIVER.fullmatch(text)
         if not match:
             raise CoverageError(f'{where}: expected \'file "first text" [to "last text"]  # reason\'')
-        source = rtl.get(match["file"])
-        if source is None:
-            raise CoverageError(f"{where}: no file {match['file']} in the RTL folders")
+        source = (REPO / match["file"]).resolve()
+        folder = Path(match["file"]).parts[:2]
+        if len(folder) != 2 or folder[0] != "rtl" or not source.is_file():
+            raise CoverageError(f"{where}: no RTL file {match['file']}")
+        # Waivers of another block, and of common files this block does not use
+        if folder[1] not in (block, "common") or source not in sources:
+            continue
         lines = source.read_text().splitlines()
         starts = [index for index, line in enumerate(lines, 1) if match["first"] in line]
         if len(starts) != 1:
-            raise CoverageError(f'{where}: "{match["first"]}" is on {len(starts)} lines of '
-                                f'{match["file"]}, expected exactly one')
+            raise CoverageError(f'{where}: "{match["first"]}" is on {len(starts)} lines, '
+                                f"expected exactly one")
         first = last = starts[0]
         if match["last"]:
             ends = [index for index, line in enumerate(lines[first:], first + 1)
@@ -72,151 +99,132 @@ def read_waivers(path, rtl):
             if not ends:
                 raise CoverageError(f'{where}: no "{match["last"]}" after line {first}')
             last = ends[0]
-        waivers.append((match["file"], first, last, match["reason"], where))
+        waived = [count for line, counts in points(sources[source]).items()
+                  if first <= line <= last for count in counts]
+        if not waived:
+            raise CoverageError(f"{where}: lines {first} to {last} hold no line or branch point")
+        waivers.append((source, first, last, match["reason"], waived))
 
-    spans = sorted(waivers)
+    spans = sorted(waivers, key=lambda waiver: waiver[:2])
     for before, after in zip(spans, spans[1:]):
         if before[0] == after[0] and after[1] <= before[2]:
-            raise CoverageError(f"{after[4]}: overlaps the waiver at {before[4]}")
+            raise CoverageError(f"{path}: waivers of {after[0].name} overlap at line {after[1]}")
     return waivers
 
 
-def read_events(root):
-    """Random test event counts, summed over every random_events.json."""
-    files = sorted(Path(root).rglob("random_events.json"))
-    if not files:
-        raise CoverageError(f"no random_events.json under {root}")
-    totals = defaultdict(int)
-    for path in files:
-        try:
-            record = json.loads(path.read_text())
-            for name, count in record["events"].items():
-                totals[name] += int(count)
-        except (ValueError, KeyError, TypeError, AttributeError) as error:
-            raise CoverageError(f"{path}: not a random event record ({error})") from error
-    if not totals:
-        raise CoverageError(f"no events in {len(files)} random_events.json files")
-    return files, totals
-
-
-# -----------------------------------------------------------------------------
-# Exclusions
-# -----------------------------------------------------------------------------
-
-def marked_sources(rtl, waivers, folder):
-    """Copies of the RTL with lcov exclusion markers on the waived spans."""
-    shutil.rmtree(folder, ignore_errors=True)
-    folder.mkdir(parents=True)
+def apply_waivers(info, waivers, work):
+    """Tracefile without the waived spans, through lcov's exclusion markers."""
+    shutil.rmtree(work / "src", ignore_errors=True)
+    substitutes = []
     marks = defaultdict(dict)
-    for name, first, last, _, _ in waivers:
-        if first == last:
-            marks[name][first] = "LCOV_EXCL_LINE"
-        else:
-            marks[name][first] = "LCOV_EXCL_START"
-            marks[name][last] = "LCOV_EXCL_STOP"
-    for source in rtl.values():
+    for source, first, last, _, _ in waivers:
+        markers = ["LCOV_EXCL_LINE"] if first == last else ["LCOV_EXCL_START", "LCOV_EXCL_STOP"]
+        for line, marker in zip((first, last), markers):
+            marks[source][line] = marker
+    for source, lines_marked in marks.items():
+        copy = work / "src" / source.relative_to(REPO)
+        copy.parent.mkdir(parents=True, exist_ok=True)
         lines = source.read_text().splitlines()
-        for line, marker in marks[source.name].items():
+        for line, marker in lines_marked.items():
             lines[line - 1] += f"  // {marker}"
-        (folder / source.name).write_text("".join(line + "\n" for line in lines))
+        copy.write_text("".join(line + "\n" for line in lines))
+        substitutes += ["--substitute", f"s#^\\Q{source}\\E$#{copy}#"]
 
-
-def lcov(*args):
-    result = subprocess.run(["lcov", "--branch-coverage", *args], capture_output=True, text=True)
-    return result.returncode, result.stdout + result.stderr
+    # lcov applies its region filter only to C-like files, so the RTL
+    # extensions are declared as such.
+    filtered = work / "filtered.info"
+    result = subprocess.run(
+        ["lcov", "--branch-coverage", "--rc", "c_file_extensions=sv,svh",
+         "--filter", "region,branch_region", *substitutes,
+         "--add-tracefile", str(info), "--output-file", str(filtered)],
+        capture_output=True, text=True)
+    if result.returncode != 0:
+        raise CoverageError(f"lcov could not apply the waivers:\n{result.stdout}{result.stderr}")
+    return filtered
 
 
 # -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
 
-def cover_points(user_info, rtl):
+def cover_points(user_info):
     """Hit counts of the TKS_COVER points, named from the source text."""
-    points = []
-    for name, lines in sorted(read_info(user_info).items()):
-        text = rtl[name].read_text().splitlines()
-        for line, counts in sorted(lines.items()):
+    found = []
+    for source, fields in sorted(read_tracefile(user_info).items()):
+        text = source.read_text().splitlines()
+        for line, counts in sorted(points(fields).items()):
             label = f"line {line}"
             for index in range(line - 1, max(line - 1 - COVER_LOOKBACK, -1), -1):
-                found = COVER.search(text[index])
-                if found:
-                    label = found[1]
+                match = COVER.search(text[index])
+                if match:
+                    label = match[1]
                     break
-            points.append((name, label, sum(counts)))
-    return points
+            found.append((source.name, label, sum(counts)))
+    return found
+
+
+def random_events(root):
+    """Random test event counts, summed over every random_events.json."""
+    files = sorted(Path(root).rglob("random_events.json"))
+    if not files:
+        raise CoverageError(f"no random_events.json under {root}")
+    events = defaultdict(int)
+    for path in files:
+        try:
+            for name, count in json.loads(path.read_text())["events"].items():
+                events[name] += int(count)
+        except (ValueError, KeyError, TypeError, AttributeError) as error:
+            raise CoverageError(f"{path}: not a random event record ({error})") from error
+    if not events:
+        raise CoverageError(f"no events in {len(files)} random_events.json files")
+    return files, events
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--info", required=True, help="line and branch lcov file")
-    parser.add_argument("--user", required=True, help="cover point lcov file")
-    parser.add_argument("--rtl", required=True, nargs="+", help="RTL source folders")
-    parser.add_argument("--waivers", required=True)
-    parser.add_argument("--events", required=True, help="folder searched for random_events.json")
-    parser.add_argument("--work", required=True, help="folder for marked sources and lcov files")
+    parser.add_argument("--block", required=True)
+    parser.add_argument("--info", required=True, type=Path, help="line and branch tracefile")
+    parser.add_argument("--user", required=True, type=Path, help="cover point tracefile")
+    parser.add_argument("--waivers", required=True, type=Path)
+    parser.add_argument("--events", type=Path, help="folder searched for random_events.json")
+    parser.add_argument("--work", required=True, type=Path)
     args = parser.parse_args()
 
-    folders = [Path(folder).resolve() for folder in args.rtl]
-    rtl = {source.name: source for folder in folders for source in sorted(folder.iterdir())
-           if source.is_file()}
-    work = Path(args.work).resolve()
     failed = False
     try:
-        points = read_info(args.info)
-        if not points:
-            raise CoverageError(f"{args.info} holds no points")
-        waivers = read_waivers(args.waivers, rtl)
-
+        sources = read_tracefile(args.info)
+        waivers = read_waivers(args.waivers, args.block, sources)
         print("waivers:")
-        for name, first, last, reason, where in waivers:
-            waived = [count for line, counts in points[name].items() if first <= line <= last
-                      for count in counts]
-            if not waived:
-                raise CoverageError(f"{where}: {name}:{first}-{last} holds no line or branch point")
-            print(f"  {name}:{first}-{last}  {len(waived)} points, {sum(c > 0 for c in waived)} hit"
-                  f"  ({reason})")
+        for source, first, last, reason, waived in waivers:
+            print(f"  {source.name}:{first}-{last}  {len(waived)} points, "
+                  f"{sum(count > 0 for count in waived)} hit  ({reason})")
 
-        # lcov applies its region filter only to C-like files, so the RTL
-        # extensions are declared as such.
-        marked_sources(rtl, waivers, work / "src")
-        filtered = work / "filtered.info"
-        status, output = lcov("--rc", "c_file_extensions=sv,svh", "--filter", "region,branch_region",
-                              *(option for folder in folders for option in
-                                ("--substitute", f"s#^\\Q{folder}/\\E#{work / 'src'}/#")),
-                              "--add-tracefile", args.info, "--output-file", str(filtered))
-        if status != 0:
-            raise CoverageError(f"lcov could not apply the waivers:\n{output}")
-        status, output = lcov("--list", str(filtered))
-        print(output.split("Message summary")[0].rstrip())
-        status, output = lcov("--summary", str(filtered), "--fail-under-lines", str(TARGET),
-                              "--fail-under-branches", str(TARGET))
-        figures = {match["kind"]: match for match in SUMMARY.finditer(output)}
-        if set(figures) != {"lines", "branches"}:
-            raise CoverageError(f"no line and branch summary from lcov:\n{output}")
-        print("\nsummary after waivers (lcov --summary):")
-        for kind in ("lines", "branches"):
-            match = figures[kind]
-            print(f"  {kind:9s} {match['percent']:>5s}%  {match['hit']} of {match['total']}"
-                  f"  target {TARGET}%")
-        if status != 0:
-            print(f"coverage: below the {TARGET}% target", file=sys.stderr)
-            failed = True
+        args.work.mkdir(parents=True, exist_ok=True)
+        figures = totals(read_tracefile(apply_waivers(args.info, waivers, args.work)))
+        print("\nsummary after waivers (lcov tracefile):")
+        for kind, found, hit in (("lines", "LF", "LH"), ("branches", "BRF", "BRH")):
+            percent = 100.0 * figures[hit] / figures[found] if figures[found] else 0.0
+            print(f"  {kind:9s} {percent:5.1f}%  {figures[hit]} of {figures[found]}  target {TARGET:.0f}%")
+            if percent < TARGET:
+                print(f"coverage: {kind} below the {TARGET:.0f}% target", file=sys.stderr)
+                failed = True
 
         print("\ncover points:")
-        covers = cover_points(args.user, rtl)
+        covers = cover_points(args.user)
         for name, label, count in covers:
             print(f"  {name:24s} {label:28s} {count:>9d}{'' if count else '  never hit'}")
         print(f"  {sum(count > 0 for _, _, count in covers)} of {len(covers)} hit")
 
-        files, events = read_events(args.events)
-        print(f"\nrandom test events ({len(files)} runs):")
-        for name, count in sorted(events.items()):
-            print(f"  {name:53s} {count:>9d}{'' if count else '  never seen'}")
-        missing = [name for name, count in events.items() if count == 0]
-        if missing:
-            print(f"coverage: random test events never seen: {' '.join(sorted(missing))}",
-                  file=sys.stderr)
-            failed = True
+        if args.events:
+            files, events = random_events(args.events)
+            print(f"\nrandom test events ({len(files)} runs):")
+            for name, count in sorted(events.items()):
+                print(f"  {name:53s} {count:>9d}{'' if count else '  never seen'}")
+            missing = sorted(name for name, count in events.items() if count == 0)
+            if missing:
+                print(f"coverage: random test events never seen: {' '.join(missing)}",
+                      file=sys.stderr)
+                failed = True
     except (CoverageError, OSError, ValueError) as error:
         print(f"coverage: {error}", file=sys.stderr)
         return 1

@@ -9,17 +9,34 @@ for tool in eqy sby yosys; do
   command -v "$tool" > /dev/null || { echo "equiv: $tool not found" >&2; exit 1; }
 done
 
-out="${TKS_BUILD:-build}/equiv"
+[ "${1:-}" = --block ] || { echo "usage: scripts/equiv.sh --block BLOCK [ID...]" >&2; exit 2; }
+block=${2:?usage: scripts/equiv.sh --block BLOCK [ID...]}
+shift 2
+source scripts/block.sh
+
+table=dv/mutants/$block.tsv
+[ -f "$table" ] || { echo "equiv: no mutant table $table" >&2; exit 1; }
+proved=$(awk -F '\t' 'NR > 1 && $9 ~ /^proved/' "$table" | wc -l)
+
+out="${TKS_BUILD:-build}/equiv/$block"
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 
+# Every row proved equivalent needs its proof, and a table without such rows
+# has nothing to prove
 shopt -s nullglob
-proofs=(formal/scu/equiv/mutant_*.eqy formal/scu/equiv/mutant_*.sby)
-[ "${#proofs[@]}" -gt 0 ] || { echo "equiv: no proofs found" >&2; exit 1; }
+folder=formal/$block/equiv
+proofs=("$folder"/mutant_*.eqy "$folder"/mutant_*.sby)
+if [ "${#proofs[@]}" -eq 0 ] && [ "$proved" -eq 0 ]; then
+  echo "equiv: no mutant of $table is proved equivalent"
+  exit 0
+fi
+[ "${#proofs[@]}" -ge "$proved" ] ||
+  { echo "equiv: $proved rows of $table proved equivalent, ${#proofs[@]} proofs in $folder" >&2; exit 1; }
 if [ "$#" -gt 0 ]; then
   selected=()
   for id in "$@"; do
-    matches=(formal/scu/equiv/mutant_"$id".[es][qb]y)
+    matches=("$folder"/mutant_"$id".[es][qb]y)
     [ "${#matches[@]}" -eq 1 ] || { echo "equiv: no single proof for mutant $id" >&2; exit 1; }
     selected+=("${matches[@]}")
   done
@@ -33,17 +50,17 @@ prepare() {
   mkdir -p "$work/gold" "$work/gate"
   cp -r rtl "$work/gold/rtl"
   cp -r rtl "$work/gate/rtl"
-  python3 - "$id" "$work/gate" "$rename" << 'PYTHON'
+  python3 - "$id" "$work/gate" "$rename" "$block" << 'PYTHON'
 import sys
 from pathlib import Path
 
 sys.path.insert(0, "scripts")
 import mutants
 
-ident, root, rename = sys.argv[1], Path(sys.argv[2]), sys.argv[3] == "yes"
-rows = [row for row in mutants.read_table() if row["id"] == ident]
+ident, root, rename, block = sys.argv[1], Path(sys.argv[2]), sys.argv[3] == "yes", sys.argv[4]
+rows = [row for row in mutants.read_table(block) if row["id"] == ident]
 if len(rows) != 1:
-    sys.exit(f"equiv: mutant {ident} not in {mutants.TABLE}")
+    sys.exit(f"equiv: mutant {ident} not in {mutants.table_path(block)}")
 mutants.apply(rows[0], root)
 
 # A miter holds both versions, so the mutated module takes a new name
@@ -83,7 +100,7 @@ prove() {
       ;;
     *.sby)
       prepare "$id" "$work" yes
-      cp "$proof" formal/scu/equiv/mutant_"$id"_miter.sv "$work/"
+      cp "$proof" "$folder"/mutant_"$id"_miter.sv "$work/"
       (cd "$work" && timeout --foreground "${EQUIV_TIMEOUT:-3600}" sby -f -d sby "$name") > "$work/run.log" 2>&1 || true
       result=$(awk '{print $1}' "$work/sby/status" 2> /dev/null || echo ERROR)
       ;;

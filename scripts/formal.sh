@@ -5,13 +5,16 @@
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
+block=${1:?usage: scripts/formal.sh BLOCK}
+source scripts/block.sh
+
 command -v sby > /dev/null || { echo "formal: sby not found" >&2; exit 1; }
-out="${TKS_BUILD:-build}/formal"
+out="${TKS_BUILD:-build}/formal/$block"
 mkdir -p "$out"
 
 shopt -s nullglob
-proofs=(formal/scu/*.sby)
-[ "${#proofs[@]}" -gt 0 ] || { echo "formal: no proofs found" >&2; exit 1; }
+proofs=(formal/"$block"/*.sby)
+[ "${#proofs[@]}" -gt 0 ] || { echo "formal: no proofs in formal/$block" >&2; exit 1; }
 
 # -----------------------------------------------------------------------------
 # Proofs, up to JOBS at a time

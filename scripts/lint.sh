@@ -5,15 +5,26 @@
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
-IFS=- read -r width diverse chal enc1 <<< "$1"
-params=(-GSAMPLE_W="$width" -GHAS_DIVERSE="$diverse" -GHAS_CHAL_RESP="$chal" -GHAS_ENC1="$enc1")
+IFS=: read -r block build <<< "$1"
+source scripts/block.sh
+build_params "$build"
 
 for tool in verilator slang; do
   command -v "$tool" > /dev/null || { echo "lint: $tool not found" >&2; exit 1; }
 done
 
-echo "lint: build $1"
-verilator --lint-only -Wall --top-module tks_scu rtl/scu/lint.vlt -f rtl/scu/tks_scu.f "${params[@]}"
+# Waivers of the common primitives and of the block, each file where present
+waivers=()
+for file in rtl/common/lint.vlt "rtl/$block/lint.vlt"; do
+  [[ -f $file ]] && waivers+=("$file")
+done
 
-slang --quiet --top tks_scu -f rtl/scu/tks_scu.f \
-  -G SAMPLE_W="$width" -G HAS_DIVERSE="$diverse" -G HAS_CHAL_RESP="$chal" -G HAS_ENC1="$enc1"
+echo "lint: $block build $build"
+verilator --lint-only -Wall --top-module "$top" "${waivers[@]}" -f "$filelist" \
+  "${build_names[@]/#/-G}"
+
+slang_params=()
+for name in "${build_names[@]}"; do
+  slang_params+=(-G "$name")
+done
+slang --quiet --top "$top" -f "$filelist" "${slang_params[@]}"

@@ -5,16 +5,19 @@
 """Deliberate test bugs.
 
 draw: picks lines with shuf (half control, half datapath) and appends rows to
-      dv/mutants/scu.tsv. Existing rows are never redrawn.
+      the table of the block, dv/mutants/BLOCK.tsv. Existing rows are never
+      redrawn.
 run:  applies each row whose unit is enabled to a copy of the sources and runs
       its catching test. A mutant is killed only when its build succeeded and
       the test failed. A build error or a wall-clock time-out is no kill.
-relocate: sets the line column of every row to where its old text is now.
+relocate: sets the line column of every row to where its old text is now, in
+      the table of the block or, without --block, in every table.
 
 A row is found by its old text, the stripped line, and where that text occurs
 more than once the occurrence nearest the recorded line is taken.
 """
 
+import argparse
 import csv
 import os
 import re
@@ -27,8 +30,7 @@ from pathlib import Path
 import filelist
 
 REPO = Path(__file__).resolve().parents[1]
-TABLE = REPO / "dv" / "mutants" / "scu.tsv"
-FILELIST = "rtl/scu/tks_scu.f"
+TABLES = REPO / "dv" / "mutants"
 BUILD = Path(os.environ.get("TKS_BUILD", REPO / "build")) / "mutants"
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "ci", "waiver"]
 TIMEOUT_S = 900
@@ -63,8 +65,12 @@ SKIP = re.compile(
     r"\$error|\$fatal|\$display")
 
 
-def unit_files():
-    sources, _ = filelist.read(FILELIST, REPO)
+def table_path(block):
+    return TABLES / f"{block}.tsv"
+
+
+def unit_files(block):
+    sources, _ = filelist.read(f"rtl/{block}/tks_{block}.f", REPO)
     return [name for name in sources if name.endswith(".sv") and not name.endswith("_pkg.sv")]
 
 
@@ -76,9 +82,9 @@ def first_operator(text):
     return None
 
 
-def candidates():
+def candidates(block):
     pools = {"control": [], "data": []}
-    for name in unit_files():
+    for name in unit_files(block):
         depth = 0
         for number, text in enumerate((REPO / name).read_text().splitlines(), start=1):
             # Assertion macros may span lines; none of their lines is logic
@@ -96,25 +102,27 @@ def candidates():
     return pools
 
 
-def read_table():
-    if not TABLE.exists():
+def read_table(block):
+    table = table_path(block)
+    if not table.exists():
         return []
-    with TABLE.open() as handle:
+    with table.open() as handle:
         return list(csv.DictReader(handle, delimiter="\t"))
 
 
-def write_table(rows):
-    TABLE.parent.mkdir(parents=True, exist_ok=True)
-    with TABLE.open("w", newline="") as handle:
+def write_table(block, rows):
+    table = table_path(block)
+    table.parent.mkdir(parents=True, exist_ok=True)
+    with table.open("w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
 
 
-def draw(count, tests):
-    rows = read_table()
+def draw(block, count, tests):
+    rows = read_table(block)
     taken = {f"{row['file']}:{row['line']}" for row in rows}
-    pools = candidates()
+    pools = candidates(block)
     next_id = max([int(row["id"]) for row in rows] + [0]) + 1
     for kind in ("control", "data"):
         pool = [item for item in pools[kind] if item not in taken]
@@ -132,7 +140,7 @@ def draw(count, tests):
                 "test": tests.get(unit, ""), "ci": "no", "waiver": "",
             })
             next_id += 1
-    write_table(rows)
+    write_table(block, rows)
 
 
 def locate(row, lines):
@@ -154,8 +162,8 @@ def apply(row, root):
     return index + 1
 
 
-def relocate():
-    rows = read_table()
+def relocate(block):
+    rows = read_table(block)
     lost = 0
     for row in rows:
         try:
@@ -167,12 +175,12 @@ def relocate():
         if line != int(row["line"]):
             print(f"mutant {row['id']:>2} {row['file']}:{row['line']} moved to line {line}")
             row["line"] = str(line)
-    write_table(rows)
+    write_table(block, rows)
     return 1 if lost else 0
 
 
-def run_one(row):
-    work = BUILD / f"m{int(row['id']):02d}"
+def run_one(block, row):
+    work = BUILD / block / f"m{int(row['id']):02d}"
     shutil.rmtree(work, ignore_errors=True)
     source = work / "src"
     shutil.copytree(REPO / "rtl", source / "rtl")
@@ -205,10 +213,10 @@ def run_one(row):
     return "survived" if result.returncode == 0 else f"pytest-status-{result.returncode}"
 
 
-def run(only_ci=True):
-    rows = read_table()
+def run(block, only_ci=True):
+    rows = read_table(block)
     if not rows:
-        print("mutants: table is empty", file=sys.stderr)
+        print(f"mutants: no rows in {table_path(block)}", file=sys.stderr)
         return 1
     waived = [row for row in rows if row["waiver"].startswith("waived")]
     if len(waived) > MAX_WAIVED:
@@ -220,7 +228,7 @@ def run(only_ci=True):
                 and not row["waiver"].startswith("proved")]
     jobs = int(os.environ.get("JOBS") or len(os.sched_getaffinity(0)))
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        outcomes = list(pool.map(run_one, selected))
+        outcomes = list(pool.map(lambda row: run_one(block, row), selected))
     for row, outcome in zip(selected, outcomes):
         waived = row["waiver"].startswith("waived")
         print(f"mutant {row['id']:>2} {row['file']}:{row['line']} {outcome}"
@@ -234,18 +242,30 @@ def run(only_ci=True):
     return 1 if failures else 0
 
 
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("command", choices=("draw", "run", "relocate"))
+    parser.add_argument("--block", help="block whose table is used")
+    parser.add_argument("--all", action="store_true", help="run rows not yet in CI as well")
+    parser.add_argument("--count", type=int, help="rows to draw")
+    parser.add_argument("tests", nargs="*", metavar="UNIT=TEST", help="catching test of a unit")
+    args = parser.parse_args()
+
+    if args.command == "relocate":
+        blocks = [args.block] if args.block else sorted(path.stem for path in TABLES.glob("*.tsv"))
+        return max((relocate(block) for block in blocks), default=0)
+    if not args.block:
+        parser.error(f"{args.command} needs --block")
+    if not (REPO / "rtl" / args.block / f"tks_{args.block}.f").exists():
+        print(f"mutants: no file list of block {args.block}", file=sys.stderr)
+        return 1
+    if args.command == "run":
+        return run(args.block, only_ci=not args.all)
+    if not args.count:
+        parser.error("draw needs --count")
+    draw(args.block, args.count, dict(item.split("=", 1) for item in args.tests))
+    return 0
+
+
 if __name__ == "__main__":
-    command = sys.argv[1] if len(sys.argv) > 1 else "run"
-    if command == "draw":
-        unit_tests = {}
-        for item in sys.argv[3:]:
-            unit, test = item.split("=", 1)
-            unit_tests[unit] = test
-        draw(int(sys.argv[2]), unit_tests)
-    elif command == "run":
-        sys.exit(run(only_ci="--all" not in sys.argv))
-    elif command == "relocate":
-        sys.exit(relocate())
-    else:
-        print(f"mutants: unknown command {command}", file=sys.stderr)
-        sys.exit(2)
+    sys.exit(main())

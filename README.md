@@ -66,30 +66,45 @@ doc/design_review.rst.
 
 The test command is `make ci`. `.ci/run` installs the Debian packages (make,
 git, lcov, ccache) and the Python packages, and calls it. It runs the targets
-below in order, and the coverage target runs the whole test suite once with
-coverage on. Each Verilator configuration is built once and shared by every
-test that uses it, and the builds share one compiler cache.
+below in order for every block listed in CI_BLOCKS of the Makefile, and the
+coverage target runs the test suite of each block once with coverage on. Each
+Verilator configuration is built once and shared by every test that uses it,
+and the builds share one compiler cache.
+
+Every target takes the block on the command line (`make lint BLOCK=scu`,
+`make synth BLOCK=lockstep`) and runs every block without it. A block whose
+file list, tests, proofs or mutant table are missing fails the target. The
+latency, layout and gate-level targets exist for the supervisor only, so they
+take it alone by default and fail when another block is named.
 
 | Target   | What it runs                                                                 |
 |----------|------------------------------------------------------------------------------|
-| lint     | Verilator -Wall and slang on every shipped build, waivers in rtl/scu/lint.vlt |
+| lint     | verible-verilog-format --verify on the block's RTL and rtl/common, then Verilator -Wall and slang on every shipped build, with the lint.vlt waivers of rtl/common and of the block folder |
 | elab     | Yosys read_slang on every shipped build, no latch, loop, undriven or multiply driven net |
-| test     | Model accuracy, atan2 unit testbenches and top-level cocotb tests (pytest), directed and constrained-random |
-| coverage | The test suite with line and branch coverage from verilator_coverage and lcov, waivers in dv/coverage_waivers.txt anchored to source text, the cover points and the random test's event counts |
-| latency  | Worst trip latency of each path, read from the simulation logs              |
-| formal   | SymbiYosys proofs in formal/scu/                                             |
-| mutants  | The one-line RTL mutants of dv/mutants/scu.tsv against their tests, and the equivalence proofs of the survivors |
-| synth    | OpenROAD flow synthesis and static timing of the default build on ASAP7, hierarchical and flat (not in CI) |
-| pnr      | OpenROAD flow layout of the default build on ASAP7, unit by unit (not in CI) |
-| gls      | Gate-level cocotb run of the flat netlist in Icarus from X, and the driver flop check (not in CI) |
+| test     | The block's pytest selection (scu: dv/tests/test_*.py except test_ls_*, and dv/unit/atan2, lockstep: dv/tests/test_ls_*.py and dv/unit/lockstep) |
+| coverage | The test selection with line and branch coverage from verilator_coverage and lcov, waivers in dv/coverage_waivers.txt anchored to source text, the cover points and, for scu, the random test's event counts |
+| latency  | Worst trip latency of each path of the supervisor, read from the simulation logs |
+| formal   | SymbiYosys proofs in formal/BLOCK/                                           |
+| mutants  | The one-line RTL mutants of dv/mutants/BLOCK.tsv against their tests, and the equivalence proofs of formal/BLOCK/equiv |
+| synth    | OpenROAD flow synthesis and static timing of the default build on ASAP7 from syn/BLOCK (not in CI) |
+| pnr      | OpenROAD flow layout of the default supervisor build on ASAP7, unit by unit (not in CI) |
+| gls      | Gate-level cocotb run of the flat supervisor netlist in Icarus from X, and the driver flop check (not in CI) |
+| model    | scripts/model.sh (not in CI)                                                 |
 
-The shipped builds are SAMPLE_W = 18 with every combination of the three
-options, and SAMPLE_W = 10, 16 and 24 with every option present. The tools
-(Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Icarus
-Verilog 13, the OpenROAD flow scripts) come with the machine image. The Python
-packages are listed in dv/requirements.txt. After an RTL edit,
-`scripts/mutants.py relocate` brings the line column of the mutant table up to
-date.
+The shipped builds of the supervisor are SAMPLE_W = 18 with every combination
+of the three options, and SAMPLE_W = 10, 16 and 24 with every option present.
+The shipped builds of the lockstep checker set SKEW, NSTATE and QUEUE_DEPTH to
+2, 64 and 12 (the default), 1, 32 and 4, and 4, 64 and 12, with every other
+parameter at its default. The tools (Verilator 5.052, slang, Verible, Yosys
+with read_slang, SymbiYosys, eqy, Icarus Verilog 13, the OpenROAD flow
+scripts) come with the machine image. The Python packages are listed in
+dv/requirements.txt. After an RTL edit, `scripts/mutants.py relocate` brings
+the line column of every mutant table up to date.
+
+The synthesis and layout summaries (scripts/flow_report.py) read the flow's
+JSON metrics, Yosys `stat -json` and the metrics that the timing scripts
+write through OpenROAD. The coverage summary (scripts/coverage_report.py)
+reads the lcov tracefiles. A missing report or section fails either one.
 
 .ci/run passed in a clean clone with an empty HOME in 20 minutes on eight
 cores, while a layout run shared the machine. On two cores (taskset, with
