@@ -231,10 +231,18 @@ module tks_ls_dport
   logic    queue_pop;
   logic    stage_read_pop;
   logic    release_read;
+  logic    rsp_take;
+  logic    rbuf_push;
+  logic    deliver_buffer;
 
-  assign bus_room = issued_count_q != OutstandingW'(MAX_OUTSTANDING);
+  // A response in this cycle frees its slot. Reads also count the data
+  // waiting in the response buffer, because posted answers owed ahead can
+  // hold it there while more reads are answered.
+  assign bus_room = issued_count_q != OutstandingW'(MAX_OUTSTANDING) || rsp_take;
   assign read_room = ({1'b0, issued_count_q} + {1'b0, rbuf_count_q})
-                     < (OutstandingW + 1)'(MAX_OUTSTANDING);
+                     < (OutstandingW + 1)'(MAX_OUTSTANDING)
+                     + (OutstandingW + 1)'(rsp_take && !rbuf_push)
+                     + (OutstandingW + 1)'(deliver_buffer);
 
   // Committed writes also leave during the drain. Device reads wait for
   // their request compare and every older entry, memory reads for older
@@ -423,7 +431,6 @@ module tks_ls_dport
 
   issued_t issued_in;
   issued_t issued_head;
-  logic    rsp_take;
 
   always_comb begin
     issued_in.write = bus_entry.write;
@@ -473,12 +480,10 @@ module tks_ls_dport
   logic      order_head_valid;
   logic      order_head_write;
   logic      deliver_write;
-  logic      deliver_buffer;
   logic      deliver_bypass;
   logic      order_pop;
   logic      order_push;
   logic      order_push_write;
-  logic      rbuf_push;
   response_t rbuf_in;
 
   assign read_rsp = rsp_take && !issued_head.write && !issued_head.drop;

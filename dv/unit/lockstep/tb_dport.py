@@ -417,7 +417,9 @@ class Bench:
             request.presented = self.now
             if request.queued and not request.write:
                 self.released.append(request)
-        self.expect(len(self.outstanding) < MAX_OUTSTANDING or not self.sys_ready,
+        # A response in the same cycle frees its slot
+        awaiting = len(self.outstanding) - (self.response is not None)
+        self.expect(awaiting < MAX_OUTSTANDING or not self.sys_ready,
                     "more than MAX_OUTSTANDING system requests awaiting a response")
 
         if self.sys_ready:
@@ -750,8 +752,7 @@ async def test_flush_with_bus_stalled(dut):
 @cocotb.test()
 async def test_read_latency(dut):
     """A memory read answers two cycles after it is taken when the memory answers
-    in one, so the stage adds exactly one cycle. Reads go one per cycle when
-    two may await a response."""
+    in one, so the stage adds exactly one cycle, also for reads one per cycle."""
     bench = Bench(dut, seed=13)
     bench.generate = False
     bench.ready_rate = 1.0
@@ -771,12 +772,11 @@ async def test_read_latency(dut):
     bench.script.extend([(0, MEMORY_WORDS[k % 4], 0xF, 0) for k in range(16)])
     await bench.settle()
     bench.finish()
-    if MAX_OUTSTANDING >= 2:
-        latencies = {cycle - request.taken for request, cycle in bench.answer_cycles}
-        assert latencies == {2}, f"back-to-back read latencies {latencies}"
-        takes = bench.taken_cycles
-        gaps = {later - earlier for earlier, later in zip(takes, takes[1:])}
-        assert gaps == {1}, f"reads not taken one per cycle: gaps {gaps}"
+    latencies = {cycle - request.taken for request, cycle in bench.answer_cycles}
+    assert latencies == {2}, f"back-to-back read latencies {latencies}"
+    takes = bench.taken_cycles
+    gaps = {later - earlier for earlier, later in zip(takes, takes[1:])}
+    assert gaps == {1}, f"reads not taken one per cycle: gaps {gaps}"
 
 
 @cocotb.test()
@@ -805,6 +805,27 @@ async def test_posted_answers_ahead(dut):
     first = answers[0][1]
     assert [cycle - first for _, cycle in answers] == [0, 1, 2, 3], f"answers {answers}"
     bench.finish()
+
+
+@cocotb.test()
+async def test_reads_behind_posted_answers(dut):
+    """A slow read, more posted writes than MAX_OUTSTANDING, then a stream of
+    fast reads whose data must wait in the buffer behind the posted answers."""
+    bench = Bench(dut, seed=18)
+    bench.generate = False
+    bench.ready_rate = 1.0
+    bench.error_rate = 0.0
+    bench.slow_response_rate = 0.0
+    bench.response_delay = (1, 1)
+    await bench.start()
+    for _ in range(3):
+        bench.script.append((0, MEMORY_WORDS[0], 0xF, 0))
+        bench.script.extend([(1, MEMORY_WORDS[1 + k % 2], 0xF, k) for k in range(MAX_OUTSTANDING + 3)])
+        bench.script.extend([(0, MEMORY_WORDS[3], 0xF, 0) for _ in range(2 * MAX_OUTSTANDING + 2)])
+        bench.delay_script.append(12)
+        await bench.settle()
+    bench.finish()
+    assert bench.stats["rbuf_waits"] >= MAX_OUTSTANDING, bench.stats
 
 
 @cocotb.test()
