@@ -97,8 +97,9 @@ module tks_ls_inject
   logic [NumCores-1:0] data_waiting_q;
 
   // No beat starts from the cycle after a flag until the trail core is back
-  // in RUN, so the selection survives the rollback. The flag is only used
-  // registered to keep it off the core output paths.
+  // in RUN, so the selection survives the rollback. The flag is kept off the
+  // core output paths, so a beat in the flag cycle itself is still flipped,
+  // but it leaves the selection armed because the rollback discards it.
   logic live_q;
 
   logic armed_live;
@@ -222,7 +223,7 @@ module tks_ls_inject
     if (inject_write_i) begin
       armed_d     = 1'b1;
       armed_cfg_d = inject_cfg_i;
-    end else if (inject_cancel_i || started) begin
+    end else if (inject_cancel_i || (started && !flag_i)) begin
       armed_d = 1'b0;
     end
   end
