@@ -222,6 +222,8 @@ module tks_ls_dport
   logic    head_compared;
   logic    bus_room;
   logic    read_room;
+  logic    read_freed;
+  logic    [OutstandingW:0] reads_held;
   logic    queue_write_ready;
   logic    queue_read_ready;
   logic    stage_read_ready;
@@ -239,10 +241,12 @@ module tks_ls_dport
   // waiting in the response buffer, because posted answers owed ahead can
   // hold it there while more reads are answered.
   assign bus_room = issued_count_q != OutstandingW'(MAX_OUTSTANDING) || rsp_take;
-  assign read_room = ({1'b0, issued_count_q} + {1'b0, rbuf_count_q})
-                     < (OutstandingW + 1)'(MAX_OUTSTANDING)
-                     + (OutstandingW + 1)'(rsp_take && !rbuf_push)
-                     + (OutstandingW + 1)'(deliver_buffer);
+  assign reads_held = {1'b0, issued_count_q} + {1'b0, rbuf_count_q};
+  assign read_freed = rsp_take && !rbuf_push || deliver_buffer;
+  assign read_room = reads_held < (OutstandingW + 1)'(MAX_OUTSTANDING)
+                     || read_freed && reads_held < (OutstandingW + 1)'(MAX_OUTSTANDING + 1)
+                     || rsp_take && !rbuf_push && deliver_buffer
+                        && reads_held < (OutstandingW + 1)'(MAX_OUTSTANDING + 2);
 
   // Committed writes also leave during the drain. Device reads wait for
   // their request compare and every older entry, memory reads for older
@@ -296,7 +300,7 @@ module tks_ls_dport
   logic   [QUEUE_DEPTH-1:0] committed_now;
   logic   [QUEUE_DEPTH-1:0] valid_shifted;
   logic   [QUEUE_DEPTH-1:0] kept;
-  logic                     keep_chain;
+  logic   [QUEUE_DEPTH-1:0] keepable;
 
   assign order_room = order_count_q != OrderW'(OrderDepth);
   assign stage_to_queue = stage_valid[0] && (stage_q[0].write || !stage_q[0].memory)
@@ -357,16 +361,18 @@ module tks_ls_dport
       end
     end
 
-    // Committed entries and a head on the bus survive a flush. They form a
-    // prefix, so a dropped entry ends what is kept.
-    keep_chain = 1'b1;
+    // Committed entries and a head held on the bus survive a flush. They
+    // form a prefix, so the first dropped entry ends what is kept. Nothing
+    // enters the queue under a flush, and the held head may still leave.
     for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
-      kept[i] = keep_chain && queue_valid_d[i]
-                && (queue_committed_d[i] || (i == 0 && present_d && source == SourceQueue));
-      keep_chain = kept[i];
+      keepable[i] = queue_valid[i] && (queue_committed[i] || committed_now[i]
+                                       || (i == 0 && present_q && present_queue_q));
+    end
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      kept[i] = &(keepable | ~QUEUE_DEPTH'((1 << (i + 1)) - 1));
     end
     if (flush_i) begin
-      queue_valid_d = kept;
+      queue_valid_d = queue_pop ? kept >> 1 : kept;
     end
     queue_committed_d = queue_committed_d & queue_valid_d;
   end
