@@ -252,11 +252,11 @@ module tks_ls_checkpoint
       read_valid_q        <= read_i;
       read_index_q        <= read_index_i;
       // A word with a double error is not delivered
-      restore_q.valid     <= read_valid_q && !read_decoded.double;
+      restore_q.valid     <= read_valid_q && !read_decoded.double_error;
       restore_q.index     <= IndexW'(read_index_q);
       restore_q.data      <= read_decoded.data;
-      restore_corrected_q <= read_valid_q && read_decoded.single;
-      restore_double_q    <= read_valid_q && read_decoded.double;
+      restore_corrected_q <= read_valid_q && read_decoded.single_error;
+      restore_double_q    <= read_valid_q && read_decoded.double_error;
     end
   end
 
@@ -292,8 +292,8 @@ module tks_ls_checkpoint
   assign restore_double_o       = restore_double_q;
 
   assign checkpoint_pc_o        = pc_decoded.data;
-  assign checkpoint_pc_single_o = pc_decoded.single;
-  assign checkpoint_pc_double_o = pc_decoded.double;
+  assign checkpoint_pc_single_o = pc_decoded.single_error;
+  assign checkpoint_pc_double_o = pc_decoded.double_error;
 
   assign idle_o                 = staging_committed == '0;
   assign fatal_checkpoint_o     = index_error || overflow;

@@ -151,7 +151,7 @@ module tks_ls_recovery
     cause_raised = '0;
     cause_raised[FatalCompare] = fatal_req_i.compare;
     cause_raised[FatalSelftest] = fatal_req_i.selftest;
-    cause_raised[FatalQueue] = fatal_req_i.queue;
+    cause_raised[FatalQueue] = fatal_req_i.queue_parity;
     cause_raised[FatalDeviceRead] = fatal_req_i.device_read;
     cause_raised[FatalCheckpoint] = fatal_req_i.checkpoint
                                   || (in_restore && restore_double_i)
