@@ -44,7 +44,7 @@ TRAIL = 1
 CORE_NAMES = ("lead", "trail")
 
 __all__ = [
-    "LockstepEnv", "BusConfig", "Flip", "RunResult", "TestbenchError", "REG", "FATAL", "STEP",
+    "LockstepEnv", "BusConfig", "Flip", "RunResult", "Segment", "TestbenchError", "REG", "FATAL", "STEP",
     "LEAD", "TRAIL", "GROUP_FETCH", "GROUP_DATA", "GROUP_RETIRE", "GROUP_AUX", "GROUP_NAMES",
     "build_params", "state_reset_for", "PERIOD_PS",
 ]
@@ -138,6 +138,16 @@ class Flip:
     applied: list = field(default_factory=list)
     holding: bool = False
     done: bool = False
+
+
+@dataclass
+class Segment:
+    """Data requests, system presentations and trail access beats since a restart."""
+
+    start: int = 0
+    requests: list = field(default_factory=list)
+    presented: list = field(default_factory=list)
+    access_beats: list = field(default_factory=list)
 
 
 @dataclass
@@ -255,7 +265,10 @@ class LockstepEnv:
         self._ready = [0, 0]
         self._irq_o = 0
         self._quiet = 0
-        self._prev_flush = [0, 0]
+        self._open = [[False, False], [False, False]]
+        self._restored = set()
+        self._rolling = False
+        self.segment = Segment()
         self._beats = [0, 0]
         self._clock = None
         self._loop = None
@@ -346,9 +359,6 @@ class LockstepEnv:
         dut.irq_i.value = 0
         dut.aux_i.value = 0
         dut.clk_i.value = 0
-        # The flops start random, so the reset gets a real falling edge
-        dut.rst_ni.value = 1
-        await Timer(1, unit="ps")
         dut.rst_ni.value = 0
         await Timer(1, unit="ps")
         self._clock = Clock(dut.clk_i, PERIOD_PS, unit="ps")
@@ -403,8 +413,8 @@ class LockstepEnv:
         await RisingEdge(self.dut.clk_i)
         self.dut.rst_ni.value = 1
         self.in_reset = False
+        self.fatal_seen = False
         self.reset_release = self.cycle
-        self.step = "START"
 
     async def read_hwcfg(self):
         hw0 = await self.read("HWCFG0")
@@ -514,6 +524,11 @@ class LockstepEnv:
             valid = self.models[number].group_valid(flip.group)
             if not flip.holding:
                 if not (valid or flip.anytime):
+                    continue
+                # A request is only hit from its first cycle, as a changed waiting
+                # fetch would reach the system bus through the pass-through
+                if (valid and flip.group in (GROUP_FETCH, GROUP_DATA) and not flip.anytime
+                        and self._open[number][flip.group]):
                     continue
                 if flip.when is not None and not flip.when(self, out):
                     continue
@@ -639,8 +654,19 @@ class LockstepEnv:
             out = self._driven[number]
             taken.append((out.fetch_req_valid and inp.fetch_req_ready,
                           out.data_req_valid and inp.data_req_ready, False, False))
+            own = self.models[number].outputs()
+            self._open[number] = [bool(own.fetch_req_valid and not inp.fetch_req_ready),
+                                  bool(own.data_req_valid and not inp.data_req_ready)]
 
-        self._track_steps(inputs)
+        recovering = self.step in ("FLUSH", "DRAIN", "RESTORE", "RESTART")
+        fatal = int(dut.fatal_o.value)
+        self._track_steps(inputs, fatal)
+        self._trace_segment(taken)
+        if recovering and not inputs[TRAIL].restart:
+            for number, inp in enumerate(inputs):
+                if inp.fetch_req_ready or inp.data_req_ready:
+                    self.fail(f"{CORE_NAMES[number]} request ready high during recovery "
+                              f"(step {self.step})")
         if self.in_reset:
             for inp in inputs:
                 if inp.fetch_req_ready or inp.data_req_ready:
@@ -652,8 +678,11 @@ class LockstepEnv:
         self._system_fetch()
         self._system_data()
         self._irq_o = int(dut.irq_o.value)
-        fatal = int(dut.fatal_o.value)
         if fatal:
+            if not self._irq_o:
+                self.fail("irq_o low while fatal_o is high")
+            if not (inputs[LEAD].flush and inputs[TRAIL].flush):
+                self.fail("a core is not held in flush while fatal_o is high")
             self.fatal_seen = True
         elif self.fatal_seen and not self.in_reset:
             self.fail("fatal_o fell without a reset")
@@ -677,7 +706,7 @@ class LockstepEnv:
             if len(model.errors) > before:
                 self.fail(f"{CORE_NAMES[number]} core: {model.errors[before]}")
 
-    def _track_steps(self, inputs):
+    def _track_steps(self, inputs, fatal):
         lead, trail = inputs
         if lead.flush != trail.flush or lead.restore_valid != trail.restore_valid:
             self.fail("flush or restore differs between the cores")
@@ -687,31 +716,73 @@ class LockstepEnv:
         step = self.step
         if self.in_reset:
             step = "RESET"
+        elif fatal:
+            step = "FATAL"
         elif lead.flush:
             if step in ("RUN", "RESTART"):
                 step = "FLUSH"
                 self.rollbacks += 1
-            elif step not in ("FLUSH", "START", "FATAL", "RESET", "DRAIN"):
-                step = "FLUSH"
+                self._rolling = True
             elif step == "RESET":
                 step = "START"
-            elif step == "DRAIN" and self.fatal_seen:
-                step = "FATAL"
         elif step == "FLUSH":
             step = "DRAIN"
         if lead.restore_valid:
             step = "RESTORE"
+            self._restored.add(lead.restore_index)
         if lead.restart:
+            if self._rolling and self._restored != set(range(self.nstate)):
+                missing = sorted(set(range(self.nstate)) - self._restored)
+                self.fail(f"restart after a restore that missed entries {missing[:8]}")
+            self._restored = set()
+            self._rolling = False
             step = "RESTART"
             self.restarts += 1
         if trail.restart:
             step = "RUN"
-        if self.fatal_seen:
+            self.segment = Segment(self.cycle)
+        if fatal and not self.in_reset:
             step = "FATAL"
         if step != self.step:
             self.steps.append((self.cycle, step))
             self.step = step
             self.stats[f"step_{step.lower()}"] += 1
+
+    def _trace_segment(self, taken):
+        lead = self._driven[LEAD]
+        if taken[LEAD][GROUP_DATA]:
+            self.segment.requests.append((self.cycle, lead.data_req_addr, lead.data_req_write))
+        trail = self._driven[TRAIL]
+        if trail.retire_valid and trail.retire_last and trail.retire_access:
+            self.segment.access_beats.append(self.cycle)
+
+    def device_read_in_flight(self, flag):
+        """A device read released before the flag cycle whose last beat the trail had not
+        presented at least one cycle before it (fatal DEVICE_READ is then due).
+
+        Works on the run segment since the last restart: the k-th write or device read
+        on the system bus is the k-th such request of the lead, and the n-th data
+        request of the lead belongs to the n-th last beat with the access flag.
+        """
+        segment = self.segment
+        queued = [number for number, (_, addr, write) in enumerate(segment.requests)
+                  if write or not self.system.is_memory(addr)]
+        position = 0
+        for cycle, addr, write in segment.presented:
+            if not write and self.system.is_memory(addr):
+                continue
+            position += 1
+            if cycle > flag:
+                break
+            if write:
+                continue
+            if position - 1 >= len(queued):
+                return True
+            number = queued[position - 1]
+            beats = segment.access_beats
+            if number >= len(beats) or beats[number] >= flag - 1:
+                return True
+        return False
 
     def _system_fetch(self):
         dut = self.dut
@@ -732,6 +803,8 @@ class LockstepEnv:
         write = int(dut.sys_data_req_write_o.value)
         be = int(dut.sys_data_req_be_o.value)
         wdata = int(dut.sys_data_req_wdata_o.value)
+        if self._held[1] is None:
+            self.segment.presented.append((self.cycle, addr, write))
         self._protocol(1, 1, (addr, write, be, wdata))
         if not self._ready[1]:
             return
@@ -773,6 +846,8 @@ class LockstepEnv:
                 self.fail(f"{name} request changed while waiting: {held} to {payload}")
         if valid and self.in_reset:
             self.fail(f"{name} request valid during reset")
+        if valid and held is None and self.fatal_seen and not self.in_reset:
+            self.fail(f"{name} request issued after fatal_o rose")
         self._held[bus] = payload if valid and not self._ready[bus] else None
 
     # -------------------------------------------------------------------------

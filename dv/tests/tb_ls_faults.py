@@ -14,6 +14,8 @@ from model.lockstep import core, progen
 CAMPAIGN_SEEDS = [int(seed, 0) for seed in
                   os.environ.get("TKS_LS_FAULT_SEEDS", "0xF1,0xF2,0xF3,0xF4,0xF5,0xF6").split(",")]
 BLOCKS = 16
+# Without device reads no flag can be fatal DEVICE_READ
+NO_DEVICE_READS = {"device": 0, "interrupt": 0, "aux": 0, "load_error": 0}
 GROUPS = (GROUP_FETCH, GROUP_DATA, GROUP_RETIRE, GROUP_AUX)
 CORES = (LEAD, TRAIL)
 
@@ -23,8 +25,10 @@ def nstate_of(dut):
 
 
 def small_program(dut, seed, blocks=BLOCKS):
+    # Fewer device blocks than the fault-free runs, so most flags find no device
+    # read in flight and roll back
     return progen.random_program(seed, nstate_of(dut), blocks=blocks, irq_width=len(dut.irq_i),
-                                 aux_width=len(dut.aux_i))
+                                 aux_width=len(dut.aux_i), weights={"device": 2})
 
 
 def buses(seed):
@@ -53,8 +57,23 @@ def label(core_number, group):
     return f"{('lead', 'trail')[core_number]} {GROUP_NAMES[group]}"
 
 
-async def expect_recovery(env, name, rollbacks=1):
+async def expect_recovery(env, name, rollbacks=1, device_read=True):
+    """Run to the end and check the oracle; a fatal DEVICE_READ passes when a released
+    device read was waiting for its compare at the flag (device_read set)."""
     result = await env.run()
+    result.outcome = "recovered"
+    if result.fatal:
+        cause = await env.fatal_cause()
+        names = {code: text for text, code in FATAL.items()}
+        flag = next(cycle for cycle, step in reversed(result.steps) if step == "FATAL") - 1
+        if device_read and cause == FATAL["DEVICE_READ"] and env.device_read_in_flight(flag):
+            env.check_prefix(result)
+            result.outcome = "device_read"
+            env.dut._log.info("%s: fatal DEVICE_READ with a released device read in flight "
+                              "at the flag, cycle %d", name, flag)
+            return result
+        raise AssertionError(f"{name}: fatal {names.get(cause, cause)} at cycle "
+                             f"{flag + 1}, steps {env.steps[-6:]}")
     env.check_oracle(result)
     assert result.rollbacks >= rollbacks, \
         f"{name}: {result.rollbacks} rollbacks, at least {rollbacks} expected"
@@ -116,7 +135,8 @@ async def test_random_campaign(dut):
     """Random mix of testbench and INJECT flips, several per run."""
     for seed in CAMPAIGN_SEEDS:
         draw = random.Random(seed)
-        env = await started(dut, small_program(dut, seed, blocks=30), seed)
+        # Up to four faults in a row stay below the retry limit
+        env = await started(dut, small_program(dut, seed, blocks=30), seed, retry=0x01000008)
         span = max(instruction_count(env), 20)
         for _ in range(draw.randint(1, 3)):
             group = draw.choice(GROUPS)
@@ -137,13 +157,15 @@ async def test_random_campaign(dut):
 async def test_requests_in_flag_cycle(dut):
     """A store and a device read presented in the flag cycle and in the cycle after.
 
-    A trail aux flip is swept over consecutive cycles of a dense store and
-    device-read loop. The flag cycle is taken as the cycle before flush rises.
+    A trail aux flip is swept over consecutive cycles of a loop of dense stores
+    and a sparse device read. The flag cycle is the cycle before the FLUSH step.
     """
-    program = progen.load_case("store_burst", nstate_of(dut))
+    program = progen.load_case("flag_sweep", nstate_of(dut))
     seen = set()
-    for offset in range(10):
-        seed = 0x1100 + offset
+    recovered = 0
+    # One seed for every offset, so that the runs agree up to the flag
+    seed = 0x1100
+    for offset in range(20):
         env = await started(dut, program, seed, timing=core.Timing.fast(seed),
                             fetch_bus=BusConfig(1.0, (1, 2)), data_bus=BusConfig(0.9, (1, 3)))
         presented = {}
@@ -156,12 +178,18 @@ async def test_requests_in_flag_cycle(dut):
         env.hooks.append(record)
         env.flip(TRAIL, GROUP_AUX, 0, cycle=env.cycle + 40 + offset, anytime=True)
         result = await expect_recovery(env, f"flag sweep offset {offset}")
+        if result.outcome != "recovered":
+            continue
+        recovered += 1
         flush = next(cycle for cycle, step in result.steps if step == "FLUSH")
+        dut._log.debug("offset %d: flush at %d, requests around it %s", offset, flush,
+                      [(cycle - flush, presented[cycle]) for cycle in sorted(presented)
+                       if abs(cycle - flush) < 6])
         for relative, name in ((-1, "flag cycle"), (0, "cycle after")):
             kind = presented.get(flush + relative)
             if kind in ("store", "device read"):
                 seen.add((kind, name))
-    dut._log.info("flag sweep covered %s", sorted(seen))
+    dut._log.info("flag sweep: %d of 20 recovered, covered %s", recovered, sorted(seen))
     wanted = {(kind, name) for kind in ("store", "device read")
               for name in ("flag cycle", "cycle after")}
     assert wanted <= seen, f"flag sweep never covered {sorted(wanted - seen)}"
@@ -284,7 +312,9 @@ async def test_second_fault_in_recovery(dut):
     for number, step in enumerate(("FLUSH", "DRAIN", "RESTORE", "RESTART", "RESTART")):
         seed = 0x7700 + number
         draw = random.Random(seed)
-        env = await started(dut, small_program(dut, seed), seed)
+        program = progen.random_program(seed, nstate_of(dut), blocks=BLOCKS,
+                                        weights=NO_DEVICE_READS)
+        env = await started(dut, program, seed)
         first = env.cycle + draw.randrange(10, 40)
         env.flip(LEAD, GROUP_RETIRE, draw.randrange(32), cycle=first)
         rollbacks = 1

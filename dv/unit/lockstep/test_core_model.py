@@ -228,3 +228,13 @@ def test_two_instances_stay_identical(seed):
     assert not trail.errors
     assert trail.arch == lead.state
     assert idle_differs, "idle payloads never differed, the noise seed had no effect"
+
+
+def test_state_reset_literal():
+    values = progen.build_state_reset(64)
+    literal = progen.state_reset_literal(values)
+    width, digits = literal.split("'h")
+    assert width == "2048" and len(digits) == 512
+    packed = int(digits, 16)
+    assert all(packed >> (32 * index) & 0xFFFFFFFF == value for index, value in enumerate(values))
+    assert values[isa.STATUS] & 0xFF and not values[isa.STATUS] & isa.STATUS_IE
