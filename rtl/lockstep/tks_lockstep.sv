@@ -647,4 +647,23 @@ module tks_lockstep
   `TKS_ASSERT(a_hold_blocks_trail_fetch, clk_i, rst_ni, hold |-> !trail_fetch_req_ready_o)
   `TKS_ASSERT(a_hold_blocks_trail_data, clk_i, rst_ni, hold |-> !trail_data_req_ready_o)
 
+  // Assertions start at the first clock edge seen with the reset low. Until
+  // then every flop holds a random power-up value, and the reset input itself
+  // may read high, so no disable condition can hold them off.
+`ifndef SYNTHESIS
+  // verilator lint_off PROCASSINIT
+  // verilator lint_off BLKSEQ
+  bit assertions_enabled = 1'b0;
+
+  initial $assertoff;
+
+  always @(posedge clk_i) begin
+    if (!assertions_enabled && !rst_ni) begin
+      assertions_enabled = 1'b1;
+      $asserton;
+    end
+  end
+  // verilator lint_on BLKSEQ
+  // verilator lint_on PROCASSINIT
+`endif
 endmodule
