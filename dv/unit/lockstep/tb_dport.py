@@ -139,7 +139,6 @@ class Bench:
         self.retire_noise_rate = 0.3
         self.retire_lazy_rate = 0.5
         self.script = deque()
-        self.ready_script = {}
         self.delay_script = deque()
         self.flag_cycles = set()
         self.reset_after_fatal = 20
@@ -180,7 +179,6 @@ class Bench:
             "fatal_device_read", "bus_errors", "dropped", "orphans", "rbuf_waits", "resets")}
         self.answer_cycles = []
         self.taken_cycles = []
-        self.stall_cycles = 0
 
     # -------------------------------------------------------------------------
     # Checks
@@ -265,9 +263,7 @@ class Bench:
                 self.retire_pulses[self.now + self.skew + 1] = request
 
         # System bus
-        ready = self.ready_script.get(self.now)
-        if ready is None:
-            ready = self.rng.random() < self.ready_rate
+        ready = self.rng.random() < self.ready_rate
         dut.sys_data_req_ready_i.value = int(ready)
         self.sys_ready = int(ready)
 
@@ -321,8 +317,6 @@ class Bench:
         if self.pending is not None and ready:
             self.take(self.pending)
             self.pending = None
-        elif self.pending is not None and self.step == "RUN":
-            self.stall_cycles += 1
 
         # System request
         self.system_request(sys_valid)
@@ -820,7 +814,8 @@ async def test_reads_behind_posted_answers(dut):
     await bench.start()
     for _ in range(3):
         bench.script.append((0, MEMORY_WORDS[0], 0xF, 0))
-        bench.script.extend([(1, MEMORY_WORDS[1 + k % 2], 0xF, k) for k in range(MAX_OUTSTANDING + 3)])
+        bench.script.extend([(1, MEMORY_WORDS[1 + k % 2], 0xF, k)
+                             for k in range(MAX_OUTSTANDING + 3)])
         bench.script.extend([(0, MEMORY_WORDS[3], 0xF, 0) for _ in range(2 * MAX_OUTSTANDING + 2)])
         bench.delay_script.append(12)
         await bench.settle()
@@ -996,7 +991,8 @@ async def test_upset_in_read_buffer(dut):
                          (1, MEMORY_WORDS[2], 0xF, 8), (1, MEMORY_WORDS[3], 0xF, 9),
                          (0, MEMORY_WORDS[0], 0xF, 0)])
     bench.delay_script.extend([8, 1])
-    assert await wait_for(bench, lambda: int(dut.u_dport.rbuf_valid.value) & 1), "no buffered response"
+    buffered = await wait_for(bench, lambda: int(dut.u_dport.rbuf_valid.value) & 1)
+    assert buffered, "no buffered response"
     victim = bench.taken_log[4]
     bench.deposits.append(flip(dut.u_dport.rbuf_q[0], 3))
     assert await expect_pulse(bench, "parity_error"), "no parity error from the buffer"
