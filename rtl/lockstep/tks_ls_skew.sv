@@ -208,13 +208,27 @@ module tks_ls_skew
     end
   end
 
-  logic line_full;
+  // The level lines are not emptied by a clear, so they keep their own count
+  logic [FillW-1:0] level_fill_q;
 
-  assign line_full = fill_q == FillW'(SKEW);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      level_fill_q <= '0;
+    end else if (level_fill_q != FillW'(SKEW)) begin
+      level_fill_q <= level_fill_q + FillW'(1);
+    end
+  end
+
+  logic line_full;
+  logic level_full;
+
+  assign line_full  = fill_q == FillW'(SKEW);
+  assign level_full = level_fill_q == FillW'(SKEW);
 
   `TKS_ASSERT_KNOWN(a_control_known, clk_i, rst_ni, control_out)
   `TKS_ASSERT(a_control_exact, clk_i, rst_ni, line_full |-> control_out == $past(control_in, SKEW))
-  `TKS_ASSERT(a_level_exact, clk_i, rst_ni, line_full |-> level_out == $past(level_in, SKEW))
+  `TKS_ASSERT(a_level_exact, clk_i, rst_ni, level_full |-> level_out == $past(level_in, SKEW))
+  `TKS_ASSERT(a_level_reset, clk_i, rst_ni, !level_full |-> level_out == '0)
   `TKS_ASSERT(a_cleared_empty, clk_i, rst_ni, !line_full |-> control_out == '0)
   `TKS_ASSERT(a_fetch_exact, clk_i, rst_ni, control_out.fetch_valid |-> payload_out.fetch == $past
                                             (payload_in.fetch, SKEW))
