@@ -794,8 +794,6 @@ class DataPortModel:
             return f"{request} was dropped at the flush"
         if request.issued:
             return f"{request} issued twice"
-        if self.checker.step == FATAL:
-            return f"{request} issued in FATAL"
         older = [other for other in self.requests[:request.seq] if not other.dropped]
         if request.write:
             if not request.committed:

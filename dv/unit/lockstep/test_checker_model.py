@@ -89,8 +89,8 @@ module secded_bench;
     file = $fopen("vectors.hex", "r");
     while ($fscanf(file, "%h %h\\n", data, code) == 2) begin
       result = secded_decode(code);
-      $display("VEC %h %h %0d %0d", secded_encode(data), result.data, result.single,
-               result.double);
+      $display("VEC %h %h %0d %0d", secded_encode(data), result.data, result.single_error,
+               result.double_error);
     end
     $finish;
   end
@@ -536,3 +536,77 @@ def test_bus_error_on_released_write():
     port.system_response(0, True)
     assert checker.peek(cm.BUS_ERR_ADDR) == 0x40000010
     assert checker.cause & cm.CAUSE_BUS_ERROR and checker.irq
+
+
+# -----------------------------------------------------------------------------
+# Scripted core of the directed checks
+# -----------------------------------------------------------------------------
+
+def run_script_alone(ops, seed, nstate=64):
+    """A scripted core straight on the system, random ready and answer delays."""
+    sys.path.insert(0, str(REPO / "dv" / "tests"))
+    from ls_check_script import ScriptCore, script_pc
+    from model.lockstep.core import BusPort, CoreIn, System
+
+    generator = random.Random(seed)
+    system = System()
+    core = ScriptCore(ops, nstate, data_depth=generator.choice([1, 2, 4]))
+    fetch, data = BusPort(generator, 0.7, (1, 4)), BusPort(generator, 0.7, (1, 4))
+    events = []
+    core.clock(CoreIn(restart=1, restart_pc=script_pc(0)))
+    for cycle in range(1, 5000):
+        if core.idle:
+            break
+        out = core.outputs()
+        fetch.next_ready()
+        data.next_ready()
+        inp = CoreIn(fetch_req_ready=fetch.ready, data_req_ready=data.ready)
+        answer = fetch.answer(cycle)
+        if answer:
+            inp.fetch_rsp_valid = 1
+        answer = data.answer(cycle)
+        if answer:
+            inp.data_rsp_valid, inp.data_rsp_rdata, inp.data_rsp_error = 1, answer[1], answer[2]
+        if out.fetch_req_valid and fetch.ready:
+            fetch.accept(cycle, 0, 0)
+        if out.data_req_valid and data.ready:
+            addr, be = out.data_req_addr, out.data_req_be
+            if out.data_req_write:
+                system.write(addr, out.data_req_wdata, be)
+                events.append(("write", addr, be, out.data_req_wdata))
+                data.accept(cycle, 0, 0)
+            else:
+                word, error = system.read(addr, be)
+                if not system.is_memory(addr):
+                    events.append(("read", addr, be, word))
+                data.accept(cycle, word, int(error))
+        core.clock(inp)
+    assert core.idle, "scripted core did not finish"
+    assert not core.errors, core.errors
+    return events, core.arch
+
+
+def test_script_core_alone():
+    sys.path.insert(0, str(REPO / "dv" / "tests"))
+    from ls_check_script import alu, read, run_script, trap, write
+    from model.lockstep.core import DATA_BASE, DEVICE_BASE, System
+
+    generator = random.Random(3)
+    for seed in range(20):
+        ops = []
+        for number in range(40):
+            choice = generator.randrange(5)
+            if choice == 0:
+                ops.append(write(DATA_BASE + 4 * generator.randrange(8), number))
+            elif choice == 1:
+                ops.append(read(DATA_BASE + 4 * generator.randrange(8), 8 + number % 8))
+            elif choice == 2:
+                ops.append(read(DEVICE_BASE + 0x20, 20))
+            elif choice == 3:
+                ops.append(trap([(2, number), (3, number), (4, number)]))
+            else:
+                ops.append(alu(30, number))
+        expected = run_script(ops, System())
+        events, state = run_script_alone(ops, seed)
+        assert events == expected.events
+        assert state == expected.state

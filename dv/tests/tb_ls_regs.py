@@ -1,0 +1,336 @@
+# =============================================================================
+# tb_ls_regs.py : lockstep register file tests at the top level
+# =============================================================================
+
+import cocotb
+
+from ls_check_bench import reference, start_bench
+from ls_check_script import SCRIPT_BASE, alu, read, script_pc, trap, write
+from model.lockstep import checker_model as cm
+from model.lockstep.core import DATA_BASE, DEVICE_BASE
+
+UNMAPPED = (0x050, 0x054, 0x07C, 0x0FC, 0x200, 0x400, 0x800, 0xFFC)
+MISALIGNED = (0x001, 0x002, 0x013, 0x101)
+WRITABLE = (cm.CTRL, cm.RETRY, cm.BUS_TIMEOUT)
+
+
+def all_registers(config):
+    addrs = sorted(cm.REGISTERS)
+    for index in range(config.mem_windows):
+        addrs += [cm.MEM_BASE + cm.WINDOW_STRIDE * index, cm.MEM_MASK + cm.WINDOW_STRIDE * index]
+    return addrs
+
+
+def straight_line(count, index=8):
+    """Instructions without access, one state write each."""
+    return [alu(index + number % 8, 0x100 + number) for number in range(count)]
+
+
+async def read_all(bench, skip=()):
+    for addr in all_registers(bench.config):
+        if addr not in skip:
+            await bench.read_checked(addr)
+
+
+# -----------------------------------------------------------------------------
+# Reset values and access types
+# -----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_reset_values(dut):
+    """Every register after reset, STATUS.STEP in START and then RUN."""
+    bench = await start_bench(dut, windows=False)
+    status = await bench.read(cm.STATUS, expect_error=False)
+    if status & 7 != cm.START:
+        bench.error(f"STATUS.STEP {status & 7} in the first cycles after reset, START expected")
+    await bench.until(bench.running, 4 * bench.config.nstate, "trail restart after reset")
+    await read_all(bench)
+    bench.check()
+
+
+@cocotb.test()
+async def test_access_types(dut):
+    """Field masks, read-only registers, partial strobes, unmapped addresses."""
+    bench = await start_bench(dut, windows=False)
+    await bench.until(bench.running, 4 * bench.config.nstate, "trail restart after reset")
+
+    # Every writable field both ways
+    for addr in WRITABLE + (cm.MEM_BASE, cm.MEM_MASK + 8 * (bench.config.mem_windows - 1)):
+        for value in (0xFFFFFFFF, 0x00000000, 0xA5A5A5A5, 0x5A5A5A5A):
+            await bench.write_checked(addr, value)
+            await bench.read_checked(addr)
+    await bench.write_checked(cm.CTRL, 0x00000001)
+    await bench.write_checked(cm.RETRY, 0x01000003)
+    await bench.write_checked(cm.BUS_TIMEOUT, 0x1000)
+
+    # Read-only registers refuse writes and keep their value
+    for addr, (access, *_rest) in cm.REGISTERS.items():
+        if access == "RO":
+            await bench.write_checked(addr, 0xFFFFFFFF)
+            await bench.read_checked(addr)
+
+    # A write with any strobe other than 0xF changes nothing
+    for strobe in range(15):
+        await bench.write_checked(cm.CTRL, 0x7F00, strb=strobe)
+        await bench.write_checked(cm.BUS_TIMEOUT, 0x55, strb=strobe)
+        await bench.write_checked(cm.CAUSE, 0xFF, strb=strobe)
+    await bench.read_checked(cm.CTRL)
+    await bench.read_checked(cm.BUS_TIMEOUT)
+
+    # Unmapped addresses, windows beyond MEM_WINDOWS included
+    beyond = cm.MEM_BASE + cm.WINDOW_STRIDE * bench.config.mem_windows
+    for addr in UNMAPPED + (beyond, beyond + 4):
+        await bench.read_checked(addr)
+        await bench.write_checked(addr, 0xFFFFFFFF)
+    await read_all(bench)
+    bench.check()
+
+
+@cocotb.test()
+async def test_misaligned_addresses(dut):
+    """Addresses off a word boundary are outside the map."""
+    bench = await start_bench(dut, windows=False)
+    for addr in MISALIGNED:
+        await bench.read_checked(addr)
+        await bench.write_checked(addr, 0)
+    await read_all(bench)
+    bench.check()
+
+
+@cocotb.test()
+async def test_lock(dut):
+    """LOCK is set only, locks CTRL, RETRY, BUS_TIMEOUT and the windows, nothing else."""
+    bench = await start_bench(dut, windows=False)
+    await bench.write_checked(cm.LOCK, 0)
+    await bench.read_checked(cm.LOCK)
+    await bench.write_checked(cm.RETRY, 0x00200005)
+    await bench.write_checked(cm.MEM_BASE, 0x00020001)
+    await bench.write_checked(cm.LOCK, 0xFFFFFFFF)
+    await bench.read_checked(cm.LOCK)
+    await bench.read_checked(cm.STATUS, mask=1 << 8)
+
+    # Locked fields refuse any write, LOCK refuses a second write
+    for addr in WRITABLE + (cm.MEM_BASE, cm.MEM_MASK, cm.MEM_BASE + 8 * 3):
+        await bench.write_checked(addr, 0x12345678)
+        await bench.write_checked(addr, bench.model.peek(addr))
+    await bench.write_checked(cm.LOCK, 1)
+    await bench.write_checked(cm.LOCK, 0)
+
+    # Fields outside the lock stay writable
+    await bench.write_checked(cm.CAUSE, 0xFF)
+    await bench.write_checked(cm.INJECT, 0x0)
+    await read_all(bench)
+    bench.check()
+
+
+@cocotb.test()
+async def test_hwcfg_against_build(dut):
+    bench = await start_bench(dut, windows=False)
+    config = bench.config
+    expected = {
+        cm.HWCFG0: config.skew | config.nstate << 8 | config.queue_depth << 16
+        | config.max_beats << 24,
+        cm.HWCFG1: config.mem_windows | config.max_outstanding << 8 | config.irq_w << 16
+        | config.aux_in_w << 24,
+        cm.HWCFG2: config.aux_out_w,
+    }
+    for addr, value in expected.items():
+        read_value = await bench.read(addr, expect_error=False)
+        if read_value != value:
+            bench.error(f"{cm.REGISTER_NAMES[addr]} 0x{read_value:08x}, build gives 0x{value:08x}")
+    bench.check()
+
+
+# -----------------------------------------------------------------------------
+# Windows
+# -----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_window_decode(dut):
+    """Reads inside a window go out at once, reads outside wait for their compare."""
+    ops = straight_line(4) + [read(DATA_BASE + 0x10, 8), read(DATA_BASE + 0x800, 9),
+                              read(DEVICE_BASE + 0x20, 10), read(DATA_BASE + 0x14, 11)]
+    ops += straight_line(4)
+    bench = await start_bench(dut, ops=ops, windows=False)
+
+    # Window 1 covers only the first half of the data region, window 0 the code
+    await bench.write_checked(cm.MEM_MASK + 8, 0xFFFFF800)
+    await bench.write_checked(cm.MEM_BASE + 8, DATA_BASE | 1 | 2)
+    await bench.read_checked(cm.MEM_BASE + 8)
+    bench.system.windows = [(DATA_BASE, 0xFFFFF800)]
+    await bench.until(bench.done, 2000, "script end")
+    await bench.cycles(8)
+
+    # Issue delay of every read after its lead request was taken
+    takes = [cycle for cycle, out in bench.lead_requests]
+    issues = [cycle for cycle, request in bench.sys_presented["data"]]
+    # The last read is memory but waits behind the device reads
+    kinds = ["memory", "device", "device", "behind"]
+    cocotb.log.info(f"requests taken {takes}, presented {issues}")
+    if len(takes) != 4 or len(issues) != 4:
+        bench.error(f"{len(takes)} requests taken and {len(issues)} presented, four expected")
+        bench.check()
+    for number, kind in enumerate(kinds):
+        delay = issues[number] - takes[number]
+        if kind == "memory" and delay != 1:
+            bench.error(f"memory read {number} issued {delay} cycles after it was taken")
+        if kind in ("device", "behind") and delay <= bench.config.skew:
+            bench.error(f"device read {number} issued {delay} cycles after it was taken, "
+                        f"before its compare")
+    expected = reference(bench, ops)
+    if bench.sys_events != expected.events:
+        bench.error(f"system events {bench.sys_events}, reference {expected.events}")
+    bench.check()
+
+
+# -----------------------------------------------------------------------------
+# Interrupt rule and CAUSE
+# -----------------------------------------------------------------------------
+
+async def inject_rollback(bench, group=cm.AUX, bit=0, core=0):
+    """Arm INJECT and wait for the rollback it causes."""
+    count = len(bench.rollbacks)
+    bench.expect_groups = 1 << group
+    await bench.write_checked(cm.INJECT, 1 | core << 1 | group << 2 | bit << 8)
+    await bench.until(lambda: len(bench.rollbacks) > count, 2000, "rollback after INJECT")
+    bench.model.inject_applied()
+
+
+@cocotb.test()
+async def test_irq_rule(dut):
+    """irq_o follows fatal, BUS_ERROR and the enabled CAUSE bits."""
+    ops = straight_line(400)
+    bench = await start_bench(dut, ops=ops)
+    await bench.until(bench.running, 400, "restart")
+
+    async def expect_irq(what):
+        await bench.cycles(4)
+        if bench.samples[-1].irq != int(bench.model.irq):
+            bench.error(f"irq_o {bench.samples[-1].irq} {what}, model {int(bench.model.irq)}")
+
+    await expect_irq("after reset")
+    await inject_rollback(bench)
+    await bench.read_checked(cm.CAUSE)
+    await expect_irq("after a rollback with IRQ_EN clear")
+    for bit in range(7):
+        await bench.write_checked(cm.CTRL, 1 | (1 << bit) << 8)
+        await expect_irq(f"with IRQ_EN bit {bit}")
+    await bench.write_checked(cm.CTRL, 1 | 0x7F << 8)
+    await bench.write_checked(cm.CAUSE, cm.CAUSE_ROLLBACK)
+    await bench.read_checked(cm.CAUSE)
+    await expect_irq("after W1C of the rollback cause")
+    await bench.write_checked(cm.CAUSE, 0xFF)
+    await bench.read_checked(cm.CAUSE)
+    await expect_irq("with CAUSE clear")
+    bench.check()
+
+
+@cocotb.test()
+async def test_w1c_and_event_in_one_cycle(dut):
+    """A bus error in the cycle its CAUSE bit is cleared leaves the bit set."""
+    bad = DEVICE_BASE + 0x80
+    ops = straight_line(4) + [write(bad, 0x11)] + straight_line(600)
+    bench = await start_bench(dut, ops=ops,
+                               data_error=lambda request: request["addr"] == bad)
+    await bench.until(lambda: bench.samples[-1].irq, 600, "irq_o after the bus error")
+    rise = bench.cycle
+    error_cycle = bench.data_bus.answered[-1][0]
+    bench.model.bus_error(bad)
+    await bench.read_checked(cm.BUS_ERR_ADDR)
+    await bench.read_checked(cm.CAUSE)
+
+    # Delay from the W1C access phase to irq_o falling
+    await bench.write_checked(cm.CAUSE, cm.CAUSE_BUS_ERROR)
+    access = bench.apb_log[-1][0]
+    await bench.until(lambda: not bench.samples[-1].irq, 8, "irq_o after W1C")
+    fall = bench.cycle
+    cocotb.log.info(f"bus error answered {error_cycle}, irq_o {rise}, W1C {access}, "
+                    f"irq_o low {fall}")
+    bench.check()
+    # The timing found here sets up the same-cycle case in the order tests
+    bench.result = (rise - error_cycle, fall - access)
+
+
+# -----------------------------------------------------------------------------
+# INJECT and SELFTEST registers
+# -----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_inject_register(dut):
+    """Range rule per group, ARM until applied, replacement of an armed selection."""
+    bench = await start_bench(dut, ops=straight_line(600))
+    await bench.until(bench.running, 400, "restart")
+    config = bench.config
+    for group in range(4):
+        limit = config.payload_width(group)
+        for bit in sorted({0, limit - 1, limit, limit + 1, 127} & set(range(128))):
+            # The trail core, fetch group: its flips would roll back, so CORE 1 and
+            # GROUP 0 are armed only after the script has fetched its last word
+            await bench.write_checked(cm.INJECT, 0 | 1 << 1 | group << 2 | bit << 8)
+            await bench.read_checked(cm.INJECT)
+    await bench.read_checked(cm.STATUS, mask=1 << 9)
+
+    # Armed, replaced, then applied at the next retire beat
+    await bench.write_checked(cm.INJECT, 1 | cm.DATA << 2 | 3 << 8)
+    await bench.read_checked(cm.INJECT)
+    await bench.read_checked(cm.STATUS, mask=1 << 9)
+    bench.expect_groups = 1 << cm.RETIRE
+    await bench.write_checked(cm.INJECT, 1 | cm.RETIRE << 2 | 5 << 8)
+    await bench.until(lambda: bench.rollbacks, 400, "rollback after INJECT")
+    bench.model.inject_applied()
+    await bench.read_checked(cm.INJECT)
+    await bench.read_checked(cm.MISMATCH_GROUP)
+    await bench.read_checked(cm.CAUSE)
+    bench.check()
+
+
+@cocotb.test()
+async def test_selftest_register(dut):
+    """START reads zero, STATE runs to PASS, START while running is ignored."""
+    bench = await start_bench(dut, ops=straight_line(2000))
+    await bench.until(bench.running, 400, "restart")
+    await bench.write_checked(cm.SELFTEST_REG, 1)
+    await bench.read_checked(cm.SELFTEST_REG)
+    await bench.write_checked(cm.SELFTEST_REG, 1)
+    await bench.write_checked(cm.RETRY, 0x00400002)
+    await bench.read_checked(cm.RETRY)
+    cycles = bench.model.budgets.selftest_cycles
+    await bench.cycles(cycles + 16)
+    bench.model.selftest_run_cycles(cycles)
+    await bench.read_checked(cm.SELFTEST_REG)
+    await bench.read_checked(cm.STATUS)
+    bench.check()
+
+
+# -----------------------------------------------------------------------------
+# Counters
+# -----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_counters_after_rollbacks(dut):
+    """Counters, MISMATCH_PC and CHECKPOINT_PC after a script with flips on both cores."""
+    ops = (straight_line(20) + [write(DATA_BASE + 4 * n, n) for n in range(6)]
+           + [trap([(n, 0x1000 + n) for n in range(2, 6)])] + straight_line(200))
+    bench = await start_bench(dut, ops=ops)
+    await bench.until(bench.running, 400, "restart")
+    bench.flip_once(0, cm.RETIRE, 3, lambda cycle, out: out.retire_valid and cycle > 300)
+    bench.flip_once(1, cm.DATA, 40, lambda cycle, out: out.data_req_valid)
+    await inject_rollback(bench, cm.FETCH, 7, core=1)
+    await bench.until(bench.done, 6000, "script end")
+    await bench.cycles(16)
+    expected = reference(bench, ops)
+    if bench.sys_events != expected.events:
+        bench.error(f"system events {bench.sys_events}, reference {expected.events}")
+    for core in (bench.lead, bench.trail):
+        if core.arch != expected.state:
+            bench.error(f"{core.name} final state differs from the fault-free run")
+    if bench.model.count_instr != len(ops):
+        bench.error(f"model counted {bench.model.count_instr} instructions of {len(ops)}")
+    for addr in (cm.COUNT_ROLLBACK, cm.COUNT_MISMATCH, cm.COUNT_CORRECTED, cm.COUNT_INSTR,
+                 cm.CHECKPOINT_PC, cm.MISMATCH_PC, cm.MISMATCH_GROUP, cm.CAUSE, cm.STATUS):
+        await bench.read_checked(addr)
+    if bench.model.checkpoint_pc != script_pc(len(ops)):
+        bench.error(f"model checkpoint 0x{bench.model.checkpoint_pc:08x} at the end")
+    if SCRIPT_BASE != bench.config.boot_addr:
+        bench.error("scripts start at the boot address")
+    bench.check()
