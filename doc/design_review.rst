@@ -177,3 +177,80 @@ findings, their fixes and the tests that cover them are listed below.
    parser, its waivers are tied to line numbers,            figures, waivers are anchored to source
    and assertion labels follow two schemes                  text, one label scheme
 == =============================================== ======== ============================================ ==============================================
+
+Lockstep Checker Plan Review
+============================
+
+The plan of ``tks_lockstep`` was given, with the requirements alone, to a
+reviewer who had no part in it. The reviewer worked ordinary operation,
+limits, errors and the budgets through it. Each finding below held for the
+plan as written, and the plan was changed before the units were designed.
+Test names refer to the cocotb tests in dv/tests/tb_ls_*.py, run by the pytest
+entries dv/tests/test_ls_top.py and dv/tests/test_ls_checks.py on every
+shipped lockstep build.
+
+== =============================================== ======== ============================================ ==============================================
+#  Failing case                                    Severity Fix                                          Test or run
+== =============================================== ======== ============================================ ==============================================
+L1 A store corrupted by the same fault is          High     From the flag until the trail core restarts, test_requests_in_flag_cycle (store and device
+   presented in the flag cycle. The request stage           the request readies of both cores are low.   read in the flag cycle and the cycle after,
+   takes it after the flush has dropped the                 The flush empties the request stage and      system writes equal to the fault-free run),
+   uncommitted entries, and after the restart               restarts the request-to-retire link from     pipeline model ls_dport_pipe (flag-cycle
+   every commit is paired one entry off                     zero                                         request, stage kept across the flush)
+L2 An instruction writes two state entries. The    High     MAX_BEATS in the core contract. Beats are    test_last_beat_of_multibeat (multi-beat
+   first beat compares equal and reaches the                held per instruction and reach the shadow    instruction and trap entry, final state equal
+   shadow, the last beat mismatches, and the                state only after the last beat compared      to the fault-free run)
+   instruction runs again on half-updated state             equal. A flush discards an incomplete one
+L3 The shadow resets to zeros while the cores      High     STATE_RESET parameter tied to the cores'     test_first_beat_after_reset (nonzero
+   reset a register to a nonzero value, so a                reset state, loaded into the shadow state    STATE_RESET in every build)
+   fault on the first instruction restores a                in START
+   state the fault-free run never had
+L4 R1 owed, W2 posted, R3 follows, and the system  High     Responses in request order, one per cycle,   test_answers_back_to_back_with_posted_write,
+   answers R1 and R3 back to back. R3's data has            posted answers wait their turn, read data    test_responses_in_order_random, pipeline model
+   nowhere to go and the core waits forever                 waits in a read-response buffer of           ls_dport_pipe (required case)
+                                                            MAX_OUTSTANDING entries bypassed when empty
+L5 A one-entry stage needs a combinational ready   Medium   Two-entry request stage with a registered    test_budget_throughput (one read per cycle,
+   from the system, and a queue of 8 stalls                 ready, retire within two cycles of the       back-to-back writes at SKEW 4 without a
+   back-to-back writes one cycle in nine at SKEW 4          answer in the core contract, QUEUE_DEPTH     stall, both measured)
+                                                            default 12
+L6 A flush makes the core withdraw a fetch the     Medium   A request presented to a system bus stays    test_flush_with_system_ready_low (bus protocol
+   system has not accepted, and the pass-through            until accepted, held by the checker across   checkers on both system ports)
+   withdraws it from the system bus                         a flush, its response dropped
+L7 The comparators tap the core ports, so an       High     Parity on every checker register on the      test_upset_request_stage, test_upset_queue_not_
+   upset in the request stage, queue or read                lead's path to the system and on the         committed, test_upset_queue_committed,
+   buffer sends wrong data to the system or to              response path, SECDED before staging. An     test_upset_held_fetch, test_upset_read_buffer,
+   both cores unseen                                        error on an uncommitted request or a         test_upset_staging_data, test_upset_staging_
+                                                            response rolls back, on a committed write    index, test_upset_shadow_single,
+                                                            is fatal QUEUE                               test_upset_shadow_double
+== =============================================== ======== ============================================ ==============================================
+
+The reviewer recomputed the detection bound (SKEW + 2 cycles), the rollback
+time (about NSTATE + 5 cycles after the last response, within the stated
+bound with MAX_BEATS added) and the size (about 5,000 flops at the defaults),
+and found them to hold.
+
+Lockstep Protocol Models
+========================
+
+The data port's ordering and replay rules were model-checked in Murphi before
+its RTL was written (datasheet section "Data Port Protocol Models"). No
+counterexample was found against the rules as finally stated. The first
+versions of the pipeline model failed on the cases below, which became rules
+of the datasheet, and each is replayed by a top-level test.
+
+== =============================================== ======== ============================================ ==============================================
+#  Failing case                                    Severity Fix                                          Test or run
+== =============================================== ======== ============================================ ==============================================
+M1 Two device reads are released before the first  High     The DEVICE_READ span lasts until the last    test_device_read_in_flight,
+   retires. A flag after the first read's beat              beat of the youngest released device read    test_device_read_last_beat_and_flag,
+   compared equal but before the second's was               has compared equal                           ls_dport_pipe
+   taken as a rollback and repeated the second
+   device read
+M2 A device read waits for the system's ready      High     A device read counts as released when it is  test_device_read_in_flight,
+   when a flag is raised. The flush keeps it on             first presented to the system bus            test_release_and_flag_in_one_cycle,
+   the bus, so it is performed once and then                                                             ls_dport_pipe
+   again after the restart
+M3 A fault hits the store that follows a released  Medium   Every flag in the DEVICE_READ span is        test_device_read_in_flight, ls_message
+   device read before the read's beat compared.             fatal, whichever instruction it concerns
+   A rollback would repeat the device read
+== =============================================== ======== ============================================ ==============================================
