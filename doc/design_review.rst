@@ -216,12 +216,14 @@ L5 A one-entry stage needs a combinational ready   Medium   Two-entry request st
 L6 A flush makes the core withdraw a fetch the     Medium   A request presented to a system bus stays    test_flush_with_system_ready_low (bus protocol
    system has not accepted, and the pass-through            until accepted, held by the checker across   checkers on both system ports)
    withdraws it from the system bus                         a flush, its response dropped
-L7 The comparators tap the core ports, so an       High     Parity on every checker register on the      test_upset_request_stage, test_upset_queue_not_
-   upset in the request stage, queue or read                lead's path to the system and on the         committed, test_upset_queue_committed,
-   buffer sends wrong data to the system or to              response path, SECDED before staging. An     test_upset_held_fetch, test_upset_read_buffer,
-   both cores unseen                                        error on an uncommitted request or a         test_upset_staging_data, test_upset_staging_
-                                                            response rolls back, on a committed write    index, test_upset_shadow_single,
-                                                            is fatal QUEUE                               test_upset_shadow_double
+L7 The comparators tap the core ports, so an       High     Parity on every checker register on the      test_upset_request_stage,
+   upset in the request stage, queue or read                lead's path to the system and on the         test_upset_queue_not_committed,
+   buffer sends wrong data to the system or to              response path, SECDED before staging. An     test_upset_queue_committed,
+   both cores unseen                                        error on an uncommitted request or a         test_upset_held_fetch, test_upset_read_buffer,
+                                                            response rolls back, on a committed write    test_upset_staging_data,
+                                                            is fatal QUEUE                               test_upset_staging_index,
+                                                                                                         test_upset_shadow_single,
+                                                                                                         test_upset_shadow_double
 == =============================================== ======== ============================================ ==============================================
 
 The reviewer recomputed the detection bound (SKEW + 2 cycles), the rollback
