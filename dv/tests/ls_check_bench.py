@@ -173,7 +173,8 @@ class SystemBus:
         """Ready and answer driven in a cycle."""
         self.drive_ready = int(bool(self.ready(cycle)))
         self.drive_answer = None
-        if self.answers and self.answers[0][0] <= cycle and not self.hold:
+        held = self.hold(cycle) if callable(self.hold) else self.hold
+        if self.answers and self.answers[0][0] <= cycle and not held:
             self.drive_answer = self.answers.popleft()
             self.answered.append((cycle, self.drive_answer[3]))
         return self.drive_ready, self.drive_answer
@@ -419,11 +420,12 @@ class Bench:
             self.error(f"read 0x{addr:03x}: PSLVERR {int(error)}, expected {int(expect_error)}")
         return value
 
-    async def write_checked(self, addr, data, strb=0xF):
-        """Write through the model too; PSLVERR must agree."""
+    async def write_checked(self, addr, data, strb=0xF, events=0):
+        """Write through the model too; PSLVERR must agree. events are CAUSE bits
+        raised in the cycle the write takes effect."""
         expected = self.model.write_error(addr, data & MASK32, strb) is not None
         error = await self.write(addr, data, expect_error=expected, strb=strb)
-        self.model.write(addr, data, strb)
+        self.model.write(addr, data, strb, events=events)
         return error
 
     async def read_checked(self, addr, mask=MASK32, what=None):

@@ -361,3 +361,113 @@ async def test_flush_with_system_ready_low(dut):
     if len(bench.rollbacks) != 1 or not bench.rollbacks[0].flush < hold["to"]:
         bench.error("the flush did not fall in the ready-low span")
     check_run(bench, ops)
+
+
+# -----------------------------------------------------------------------------
+# Scenarios of the data port protocol models
+# -----------------------------------------------------------------------------
+
+def device_reads(bench):
+    return [request for request in bench.data_bus.accepted if not request["write"]
+            and not bench.system.is_memory(request["addr"])]
+
+
+def check_device_once(bench, ops):
+    """Each device read reaches the device at most once and the end is fatal DEVICE_READ."""
+    seen = [(request["addr"], request["rdata"]) for request in device_reads(bench)]
+    if len(seen) != len(set(seen)):
+        bench.error(f"a device read was repeated: {seen}")
+    if not bench.samples[-1].fatal:
+        bench.error("the run did not end fatal DEVICE_READ")
+    check_run(bench, ops, fatal=True)
+
+
+@cocotb.test()
+async def test_model_two_device_reads_released(dut):
+    """D0 and D1 released one cycle apart, a flag after D0's beat and before D1's."""
+    ops = pad(4) + [read(COUNTER, 8), read(COUNTER, 9)] + pad(12)
+    hold = {"until": None}
+
+    def ready(cycle):
+        return hold["until"] is None or cycle >= hold["until"]
+
+    bench = await start_bench(dut, ops=ops, core_options=WIDE, data_ready=ready,
+                               data_latency=lambda request: 3)
+    await bench.until(bench.running, 400, "restart")
+    hold["until"] = bench.cycle + 12
+
+    # The trail's aux differs in the cycle it presents D1's last beat, so D0's
+    # beat has compared equal and D1's has not when the flag is raised
+    count = {"beats": 0}
+
+    def at_second_beat(cycle, out):
+        if out.retire_valid and out.retire_last and out.retire_access:
+            count["beats"] += 1
+        return count["beats"] == 2
+
+    bench.flip_once(1, cm.AUX, 2, at_second_beat)
+    await finish(bench)
+    requests = device_reads(bench)
+    cocotb.log.info(f"device reads accepted at {[r['cycle'] for r in requests]}, fatal at "
+                    f"{bench.fatal_cycle}")
+    if len(requests) != 2:
+        bench.error(f"{len(requests)} device reads accepted, both must be released")
+    await bench.read_checked(cm.CAUSE)
+    check_device_once(bench, ops)
+
+
+@cocotb.test()
+async def test_model_device_read_held_on_bus(dut):
+    """A device read presented while ready is low, and a flag in the next cycle."""
+    ops = pad(4) + [read(COUNTER, 8)] + pad(12)
+    hold = {"from": None}
+
+    def ready(cycle):
+        return hold["from"] is None or not hold["from"] <= cycle < hold["from"] + 20
+
+    async def run(flip_cycle):
+        bench = await start_bench(dut, ops=ops, core_options=WIDE, data_ready=ready)
+        await bench.until(bench.running, 400, "restart")
+        hold["from"] = bench.cycle
+        if flip_cycle is not None:
+            bench.flip_once(1, cm.AUX, 0, lambda cycle, out: cycle == flip_cycle)
+        await finish(bench)
+        bench.stop()
+        return bench
+
+    # A pilot run finds the cycle the read is presented, then the trail's aux
+    # differs in that cycle, which flags in the next one
+    pilot = await run(None)
+    check_run(pilot, ops)
+    shown = pilot.sys_presented["data"][0][0]
+    hold["from"] = None
+    bench = await run(shown)
+    cocotb.log.info(f"device read presented at {shown}, accepted "
+                    f"{[r['cycle'] for r in device_reads(bench)]}, fatal at {bench.fatal_cycle}")
+    if len(device_reads(bench)) != 1:
+        bench.error("the held device read was not accepted exactly once")
+    check_device_once(bench, ops)
+
+
+@cocotb.test()
+async def test_model_store_fault_behind_device_read(dut):
+    """A fault in a store presented before the device read's beat compared is fatal."""
+    # The store waits until the device read has been released and answered
+    gap = config_from_env().skew + 1
+    ops = pad(4) + [read(COUNTER, 8), write(DATA_BASE + 0x80, 0x5A, gap=gap)] + pad(12)
+    bench = await start_bench(dut, ops=ops, core_options=WIDE)
+    await bench.until(bench.running, 400, "restart")
+    bench.flip_once(1, cm.DATA, 40, lambda cycle, out: out.data_req_write)
+    await finish(bench)
+    device = device_reads(bench)
+    beats = [cycle for cycle, out in bench.trail_beats if out.retire_access]
+    stores = [cycle for cycle, out in bench.trail_requests if out.data_req_write]
+    cocotb.log.info(f"device read accepted {[r['cycle'] for r in device]}, trail store "
+                    f"{stores}, trail device beat {beats}, fatal at {bench.fatal_cycle}")
+    answered = [cycle for cycle, _data, _error in bench.response_log["lead_data"]]
+    if not (stores and beats and answered) or stores[0] > beats[0] or \
+            not device or device[0]["cycle"] > stores[0]:
+        bench.error("the store was not compared between the device read's release and its "
+                    "beat, the case was missed")
+    await bench.read_checked(cm.CAUSE)
+    check_device_once(bench, ops)

@@ -4,9 +4,11 @@
 
 import cocotb
 
-from ls_check_bench import reference, start_bench
+from ls_check_bench import config_from_env, reference, start_bench
+from ls_env import GROUP_AUX, GROUP_RETIRE, LEAD, TRAIL, LockstepEnv
 from ls_check_script import SCRIPT_BASE, alu, read, script_pc, trap, write
 from model.lockstep import checker_model as cm
+from model.lockstep import progen
 from model.lockstep.core import DATA_BASE, DEVICE_BASE
 
 UNMAPPED = (0x050, 0x054, 0x07C, 0x0FC, 0x200, 0x400, 0x800, 0xFFC)
@@ -229,26 +231,41 @@ async def test_irq_rule(dut):
 async def test_w1c_and_event_in_one_cycle(dut):
     """A bus error in the cycle its CAUSE bit is cleared leaves the bit set."""
     bad = DEVICE_BASE + 0x80
-    ops = straight_line(4) + [write(bad, 0x11)] + straight_line(600)
+    ops = straight_line(4) + [write(bad, 0x11)] + straight_line(30) + [write(bad, 0x22)]
+    ops += straight_line(300)
     bench = await start_bench(dut, ops=ops,
                                data_error=lambda request: request["addr"] == bad)
-    await bench.until(lambda: bench.samples[-1].irq, 600, "irq_o after the bus error")
-    rise = bench.cycle
-    error_cycle = bench.data_bus.answered[-1][0]
+    await bench.until(lambda: bench.samples[-1].irq, 600, "irq_o after the first bus error")
     bench.model.bus_error(bad)
-    await bench.read_checked(cm.BUS_ERR_ADDR)
     await bench.read_checked(cm.CAUSE)
 
-    # Delay from the W1C access phase to irq_o falling
-    await bench.write_checked(cm.CAUSE, cm.CAUSE_BUS_ERROR)
+    # The second error's answer is held back and then given in the cycle of the
+    # access phase of a W1C write that clears BUS_ERROR
+    gate = {"open": False}
+
+    def held(cycle):
+        if not gate["open"]:
+            return True
+        entry = bench.apb_queue[0] if bench.apb_queue else None
+        return not (bench.apb_state == "access" and entry and entry["addr"] == cm.CAUSE)
+
+    await bench.until(lambda: len([r for r in bench.data_bus.accepted if r["addr"] == bad]) == 2,
+                      600, "second write to the error address accepted")
+    bench.data_bus.hold = held
+    await bench.cycles(3)
+    gate["open"] = True
+    await bench.write_checked(cm.CAUSE, cm.CAUSE_BUS_ERROR, events=cm.CAUSE_BUS_ERROR)
+    answer = bench.data_bus.answered[-1][0]
     access = bench.apb_log[-1][0]
-    await bench.until(lambda: not bench.samples[-1].irq, 8, "irq_o after W1C")
-    fall = bench.cycle
-    cocotb.log.info(f"bus error answered {error_cycle}, irq_o {rise}, W1C {access}, "
-                    f"irq_o low {fall}")
+    bench.data_bus.hold = False
+    if answer != access:
+        bench.error(f"error answered in cycle {answer}, W1C access phase in cycle {access}")
+    await bench.cycles(4)
+    if not bench.samples[-1].irq:
+        bench.error("irq_o low: the W1C won over the bus error of the same cycle")
+    await bench.read_checked(cm.CAUSE)
+    await bench.read_checked(cm.BUS_ERR_ADDR)
     bench.check()
-    # The timing found here sets up the same-cycle case in the order tests
-    bench.result = (rise - error_cycle, fall - access)
 
 
 # -----------------------------------------------------------------------------
@@ -334,3 +351,45 @@ async def test_counters_after_rollbacks(dut):
     if SCRIPT_BASE != bench.config.boot_addr:
         bench.error("scripts start at the boot address")
     bench.check()
+
+
+# -----------------------------------------------------------------------------
+# Counters after a program run in the testbench environment
+# -----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_counters_after_random_program(dut):
+    """COUNT_*, CAUSE, MISMATCH_GROUP and CHECKPOINT_PC after flips in a random program."""
+    config = config_from_env()
+    program = progen.random_program(0x7C0, config.nstate, blocks=12, irq_width=len(dut.irq_i),
+                                    aux_width=len(dut.aux_i),
+                                    weights={"device": 0, "interrupt": 0, "aux": 0,
+                                             "load_error": 0})
+    env = LockstepEnv(dut, program, seed=0x7C0)
+    await env.start()
+    await env.run(until=lambda env: env.step == "RUN")
+    flips = [(TRAIL, GROUP_RETIRE, 3, env.cycle + 40), (LEAD, GROUP_AUX, 1, env.cycle + 200)]
+    for core, group, bit, cycle in flips:
+        env.flip(core, group, bit, cycle=cycle)
+    result = await env.run()
+    reference_run = env.reference()
+    env.check_oracle(result, reference_run)
+
+    # Every instruction compares equal exactly once, before or after a rollback
+    model = cm.CheckerModel(config)
+    model.start_done()
+    for core, group, bit, cycle in flips[:result.rollbacks]:
+        model.flag(groups=1 << group)
+        model.rollback_done()
+    for record in reference_run.retired:
+        model.instruction_compared(record.next_pc)
+    if result.rollbacks != len(flips):
+        env.log.error(f"{result.rollbacks} rollbacks for {len(flips)} flips")
+    errors = []
+    for addr in (cm.COUNT_INSTR, cm.COUNT_ROLLBACK, cm.COUNT_MISMATCH, cm.COUNT_CORRECTED,
+                 cm.CAUSE, cm.MISMATCH_GROUP, cm.CHECKPOINT_PC, cm.STATUS):
+        value = await env.read(addr)
+        if value != model.peek(addr):
+            errors.append(f"{cm.REGISTER_NAMES[addr]} 0x{value:08x}, model "
+                          f"0x{model.peek(addr):08x}")
+    assert result.rollbacks == len(flips) and not errors, "; ".join(errors)
