@@ -176,6 +176,8 @@ findings, their fixes and the tests that cover them are listed below.
 7  Coverage figures come from a hand-written       Low      verilator_coverage and lcov give the         make coverage
    parser, its waivers are tied to line numbers,            figures, waivers are anchored to source
    and assertion labels follow two schemes                  text, one label scheme
+8  tks_pkg.sv and tks_scu.sv were not Verible-     Low      Both reformatted. make lint checks the       make lint
+   formatted                                                format of every RTL file
 == =============================================== ======== ============================================ ==============================================
 
 Lockstep Checker Plan Review

@@ -218,14 +218,14 @@ package tks_pkg;
   } enc_cfg_t;
 
   typedef struct packed {
-    logic [SpeedKW-1:0]    speed_k;
-    logic [31:0]           overspeed;
-    logic [31:0]           standstill;
-    logic [31:0]           ratio;
-    logic signed [31:0]    xc_offset;
-    logic [15:0]           xc_tol;
-    logic [15:0]           xc_debounce;
-    logic [31:0]           zone_half;
+    logic [SpeedKW-1:0] speed_k;
+    logic [31:0]        overspeed;
+    logic [31:0]        standstill;
+    logic [31:0]        ratio;
+    logic signed [31:0] xc_offset;
+    logic [15:0]        xc_tol;
+    logic [15:0]        xc_debounce;
+    logic [31:0]        zone_half;
   } motion_cfg_t;
 
   typedef struct packed {
