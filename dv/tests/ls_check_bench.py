@@ -242,12 +242,9 @@ class Bench:
         self.data_bus = SystemBus("data", self.system, data_ready, data_latency, data_error)
         self.cycle = 0
         self.samples = deque(maxlen=64)
-        self.history = []
-        self.keep_history = False
         self.errors = []
         self.flips = []             # (core, group, bit, predicate(cycle, out))
         self.in_reset = True
-        self.cores_enabled = True
         self.hooks_sample = []
         self.hooks_drive = []
         self.apb_queue = deque()
@@ -279,7 +276,6 @@ class Bench:
         self.delayed = []
         self.delayed_issue = []
         self.staged = []
-        self.flag_cycles = []
         self.flag_outcome = None
         self.expect_parity = False
         self.expect_groups = 0
@@ -523,8 +519,7 @@ class Bench:
             self.release_cycle = self.cycle
         self._apb_drive()
         for core, name in ((self.lead, "lead"), (self.trail, "trail")):
-            out = CoreOut(**vars(core.outputs())) if core is not None and \
-                self.cores_enabled else CoreOut()
+            out = CoreOut(**vars(core.outputs())) if core is not None else CoreOut()
             for core_index, group, bit, predicate in self.flips:
                 if core_index == (0 if name == "lead" else 1) and predicate(self.cycle, out):
                     out = flip_payload(out, group, bit)
@@ -561,8 +556,6 @@ class Bench:
                         self.fetch_bus.drive_answer, self.data_bus.drive_answer,
                         value_of(dut.irq_o), value_of(dut.fatal_o))
         self.samples.append(sample)
-        if self.keep_history:
-            self.history.append(sample)
         self._apb_sample()
         if not self.in_reset:
             self._check_system_protocol(sample)
@@ -573,11 +566,10 @@ class Bench:
         # Clock the cores and the system with what the edge will see
         if self.in_reset:
             return
-        if self.cores_enabled:
-            if self.lead is not None:
-                self.lead.clock(lead_in)
-            if self.trail is not None:
-                self.trail.clock(trail_in)
+        if self.lead is not None:
+            self.lead.clock(lead_in)
+        if self.trail is not None:
+            self.trail.clock(trail_in)
         if fetch["valid"] and sample.fetch_ready:
             self.fetch_bus.accept(self.cycle, fetch)
             self.outstanding["fetch"] += 1
@@ -771,7 +763,6 @@ class Bench:
         self.expect_parity = False
         self.flag_outcome = self.model.flag(groups=groups, parity=parity,
                                             device_read_open=self.dport.device_read_open())
-        self.flag_cycles.append(cycle)
         self.compare_active = False
 
     def _compare_events(self, cycle, lead_then, trail_out, groups):
@@ -919,22 +910,12 @@ class Bench:
     def flip_always(self, core, group, bit):
         self.flips.append((core, group, bit, lambda cycle, out: group_valid(out, group)))
 
-    def lead_restarted(self):
-        return bool(self.restart_cycles["lead"])
-
     def running(self):
         return self.compare_active
 
     def done(self):
         cores = [core for core in (self.lead, self.trail) if core is not None]
         return all(getattr(core, "idle", False) for core in cores)
-
-    def dump(self, last=16):
-        """Recent samples as text, for failure messages."""
-        rows = []
-        for sample in list(self.samples)[-last:]:
-            rows.append(f"{sample.cycle}: lead_in {vars(sample.lead_in)} data {sample.data}")
-        return "\n".join(rows)
 
 
 async def start_bench(dut, ops=(), windows=True, lock=False, core_options=None, **options):

@@ -281,8 +281,7 @@ async def test_inject_register(dut):
     for group in range(4):
         limit = config.payload_width(group)
         for bit in sorted({0, limit - 1, limit, limit + 1, 127} & set(range(128))):
-            # The trail core, fetch group: its flips would roll back, so CORE 1 and
-            # GROUP 0 are armed only after the script has fetched its last word
+            # ARM clear, so the range rule is checked without arming a flip
             await bench.write_checked(cm.INJECT, 0 | 1 << 1 | group << 2 | bit << 8)
             await bench.read_checked(cm.INJECT)
     await bench.read_checked(cm.STATUS, mask=1 << 9)

@@ -610,3 +610,53 @@ def test_script_core_alone():
         events, state = run_script_alone(ops, seed)
         assert events == expected.events
         assert state == expected.state
+
+
+# -----------------------------------------------------------------------------
+# Software header
+# -----------------------------------------------------------------------------
+
+def header_values():
+    """Plain numeric defines of the lockstep software header."""
+    import re
+    values = {}
+    pattern = re.compile(r"^#define\s+TKS_LS_(\w+)\s+\(?(0x[0-9A-Fa-f]+|\d+)u\)?\s*$")
+    shifted = re.compile(r"^#define\s+TKS_LS_(\w+)\s+\((0x[0-9A-Fa-f]+|\d+)u << (\d+)\)\s*$")
+    for line in (REPO / "sw" / "tks_lockstep_regs.h").read_text().splitlines():
+        match = shifted.match(line)
+        if match:
+            values[match.group(1)] = int(match.group(2), 0) << int(match.group(3))
+            continue
+        match = pattern.match(line)
+        if match:
+            values[match.group(1)] = int(match.group(2), 0)
+    assert values, "no defines parsed from the lockstep header"
+    return values
+
+
+def test_header_matches_model():
+    values = header_values()
+    for addr, name in cm.REGISTER_NAMES.items():
+        assert values[name] == addr, name
+    assert values["ID_VALUE"] == cm.BLOCK_ID
+    assert values["CTRL_RESET"] == cm.REGISTERS[cm.CTRL][2]
+    assert values["RETRY_RESET"] == cm.REGISTERS[cm.RETRY][2]
+    assert values["BUS_TIMEOUT_RESET"] == cm.REGISTERS[cm.BUS_TIMEOUT][2]
+    assert values["CTRL_ROLLBACK_EN"] | values["CTRL_IRQ_EN_MASK"] == cm.REGISTERS[cm.CTRL][3]
+    assert values["RETRY_LIMIT_MASK"] | values["RETRY_WINDOW_MASK"] == cm.REGISTERS[cm.RETRY][3]
+    assert values["BUS_TIMEOUT_MASK"] == cm.REGISTERS[cm.BUS_TIMEOUT][3]
+    assert values["CAUSE_W1C_MASK"] == cm.CAUSE_EVENTS
+    assert values["CAUSE_ROLLBACK"] == cm.CAUSE_ROLLBACK
+    assert values["CAUSE_CORRECTED"] == cm.CAUSE_CORRECTED
+    assert values["CAUSE_PARITY"] == cm.CAUSE_PARITY
+    assert values["CAUSE_BUS_ERROR"] == cm.CAUSE_BUS_ERROR
+    assert values["CAUSE_FATAL"] == cm.CAUSE_FATAL
+    assert (values["INJECT_ARM"] | values["INJECT_CORE_TRAIL"] | values["INJECT_GROUP_MASK"]
+            | values["INJECT_BIT_MASK"]) == cm.REGISTERS[cm.INJECT][3]
+    assert values["FETCH_BITS"] == cm.FETCH_PAYLOAD_W
+    assert values["DATA_BITS"] == cm.DATA_PAYLOAD_W
+    assert values["RETIRE_BITS"] == cm.RETIRE_PAYLOAD_W
+    for name, code in cm.FATAL_NAMES.items():
+        assert values[f"FATAL_{code}"] == name
+    for code, name in cm.STEP_NAMES.items():
+        assert values[f"STEP_{name}"] == code
