@@ -178,6 +178,9 @@ findings, their fixes and the tests that cover them are listed below.
    and assertion labels follow two schemes                  text, one label scheme
 8  tks_pkg.sv and tks_scu.sv were not Verible-     Low      Both reformatted. make lint checks the       make lint
    formatted                                                format of every RTL file
+9  The monitor copies in the fault manager         Low      Both take their reset values from one        make lint, make elab,
+   repeated the reset values of the monitor                 constant of the package                      test_register_reset_values,
+   registers, and nothing kept the two equal                                                             test_system_reset_never_delays_backup_reset
 == =============================================== ======== ============================================ ==============================================
 
 Lockstep Checker Plan Review

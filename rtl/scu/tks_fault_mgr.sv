@@ -217,9 +217,14 @@ module tks_fault_mgr
   // ==========================================================================
 
   localparam mon_copy_t MonCopyReset = '{
-      refclk: '{interval: 16'd1024, min_count: 16'd0, max_count: 16'hFFFF, miss_limit: 8'd32},
-      backup_delay: 32'hFFFF_FFFF,
-      backup_pulse: 16'd16
+      refclk: '{
+          interval: MonCfgReset.refclk_interval,
+          min_count: MonCfgReset.refclk_min,
+          max_count: MonCfgReset.refclk_max,
+          miss_limit: MonCfgReset.refclk_miss
+      },
+      backup_delay: MonCfgReset.backup_delay,
+      backup_pulse: MonCfgReset.backup_pulse
   };
 
   mon_copy_t mon_live;

@@ -238,6 +238,17 @@ package tks_pkg;
     logic [15:0] backup_pulse;
   } mon_cfg_t;
 
+  // Monitor reset values, shared by the registers and their copies
+  localparam mon_cfg_t MonCfgReset = '{
+      settle: 16'd16,
+      refclk_interval: 16'd1024,
+      refclk_min: 16'd0,
+      refclk_max: 16'hFFFF,
+      refclk_miss: 8'd32,
+      backup_delay: 32'hFFFF_FFFF,
+      backup_pulse: 16'd16
+  };
+
   // Monitor copies read by the reference clock meter and backup timer
   typedef struct packed {
     logic [15:0] interval;

@@ -206,12 +206,13 @@ module tks_regfile
       endcase
     end else begin
       unique case (index - CfgMon)
-        MonWordSettle:      value = 32'd16;
-        MonWordInterval:    value = 32'd1024;
-        MonWordMax:         value = 32'h0000_FFFF;
-        MonWordMiss:        value = 32'd32;
-        MonWordBackupDelay: value = 32'hFFFF_FFFF;
-        MonWordBackupPulse: value = 32'd16;
+        MonWordSettle:      value = 32'(MonCfgReset.settle);
+        MonWordInterval:    value = 32'(MonCfgReset.refclk_interval);
+        MonWordMin:         value = 32'(MonCfgReset.refclk_min);
+        MonWordMax:         value = 32'(MonCfgReset.refclk_max);
+        MonWordMiss:        value = 32'(MonCfgReset.refclk_miss);
+        MonWordBackupDelay: value = MonCfgReset.backup_delay;
+        MonWordBackupPulse: value = 32'(MonCfgReset.backup_pulse);
         default:            value = '0;
       endcase
     end

@@ -241,9 +241,6 @@ the netlist. The whole target took 12 minutes.
 - The challenge-response proof reaches the sequence wrap through induction
   only. A bounded check started at the wrap did not finish, and the wrap
   cover job shows the wrap is reachable but checks no assertion.
-- The monitor copies in the fault manager repeat the reset values of the
-  monitor registers instead of taking them from the register file, and
-  nothing checks that the two stay equal.
 - At W = 12, 14, 16, 19 and 22 the top bit of the reciprocal in the diverse
   channel is never set. Its width was kept, because narrowing it would change
   the multiplier split and the latency.
