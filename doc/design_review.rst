@@ -181,6 +181,15 @@ findings, their fixes and the tests that cover them are listed below.
 9  The monitor copies in the fault manager         Low      Both take their reset values from one        make lint, make elab,
    repeated the reset values of the monitor                 constant of the package                      test_register_reset_values,
    registers, and nothing kept the two equal                                                             test_system_reset_never_delays_backup_reset
+10 Whether channel results in flight when an       Low      Stated to the cycle. Angles that reach the   test_result_before_amplitude_condition,
+   amplitude or stale condition drops a position            motion unit before the condition are         test_result_with_amplitude_condition,
+   reference still update XC_DIFF and raise                 checked, later ones are not. The model       test_result_before_stale_condition,
+   DISAGREE was unstated, and the random test               predicts XC_DIFF and DISAGREE exactly        test_result_with_stale_condition (W = 18 and
+   accepted either outcome                                                                               24), test_random
+11 What the reference side records when the fault  Low      Stated for one edge and one edge apart, with test_not_ready_with_fault_at_one_edge,
+   summary and the fall of the system-ready level           the 3 ns crossing window. The model keeps    test_not_ready_after_fault_one_edge_later,
+   arrive at one clk_ref edge was unstated, and             both outcomes only inside that window        test_random
+   the random test accepted NOT_READY either way
 == =============================================== ======== ============================================ ==============================================
 
 Lockstep Checker Plan Review

@@ -146,6 +146,16 @@ system domain as levels. The clock meters exchange Gray counters. The only
 place where the domains meet without a synchronizer is the AND gate of each
 output pin.
 
+A level launched at a clk_sys edge is taken by the first flop of its
+synchronizer at the first clk_ref rising edge after that edge. It appears at
+the synchronizer output one clk_ref edge later, and the reference logic acts
+on it at the edge after that. The crossing paths are constrained to one
+clk_sys period (3 ns), so a clk_ref edge less than 3 ns after the launch may
+take the level or leave it to the next edge. This window is the only
+uncertainty in the arrival of a level. The armed and stage levels reach the
+system side in the same way, at the second clk_sys edge after the clk_ref edge
+that changes them.
+
 Register Access
 ===============
 
@@ -447,14 +457,16 @@ marked invalid, and its angle is never used.
 
 The amplitude condition is present while more than INV_LIMIT consecutive
 accepted samples have been invalid. A valid sample restarts the count. The
-stale condition is judged five cycles behind the ports, like the samples
-themselves. It is present in cycle c + 5 when more than STALE_LIMIT clk_sys
-cycles lie between the handshake of the last valid sample and cycle c, so a
-gap of exactly STALE_LIMIT cycles between valid samples never trips and a gap
-of STALE_LIMIT + 1 always does. Invalid samples do not restart the stale
-count, so the unwrap can never see a longer gap than the stale limit. Both
-counts restart when the encoder is enabled. The front end presents each
-sample to the channels five cycles after its handshake.
+condition is present from cycle h + 6, where h is the handshake cycle of the
+sample that makes the run exceed INV_LIMIT. The stale condition is judged five
+cycles behind the ports, like the samples themselves. It is present in cycle
+c + 5 when more than STALE_LIMIT clk_sys cycles lie between the handshake of
+the last valid sample and cycle c, so a gap of exactly STALE_LIMIT cycles
+between valid samples never trips and a gap of STALE_LIMIT + 1 always does.
+Invalid samples do not restart the stale count, so the unwrap can never see a
+longer gap than the stale limit. Both counts restart when the encoder is
+enabled. The front end presents each sample to the channels five cycles after
+its handshake.
 
 The stale limit must be shorter than the time for half a turn at the
 overspeed limit, because the unwrap cannot tell a step of more than half a turn
@@ -528,6 +540,18 @@ abs(diff) <= 1 + XC_TOL. A run of more than XC_DEBOUNCE consecutive
 disagreements presents the disagreement condition, and an agreement ends the
 run. While either position is unreferenced the run count is zero and XC_DIFF
 holds. XC_DIFF reads the last diff saturated to the signed 32-bit range.
+
+The angles of a sample accepted in cycle h reach the motion unit in cycle
+h + W + 8, after five cycles in the front end and W + 3 in either channel.
+They are cross-checked two cycles later, and only if both positions are still
+referenced then. An amplitude or stale condition first present in cycle t
+takes the reference of its position away in cycle t + 2. The angles that
+reach the motion unit before cycle t are therefore still checked. They update
+XC_DIFF and the disagreement run, and can raise DISAGREE as late as cycle
+t + 5. The angles that reach it in cycle t or later change neither. For an
+amplitude condition raised by the sample accepted in cycle h, the last sample
+checked is the one accepted in cycle h - W - 3. For a stale condition present
+in cycle c + 5 (section 8.1), it is the one accepted in cycle c - W - 4.
 
 An accepted ALIGN command sets ALIGN_ADJ to ALIGN_ADJ + XC_DIFF (32-bit
 wrap), using XC_DIFF as it reads in the cycle after the write takes effect,
@@ -758,6 +782,18 @@ takes the live reference causes in its next-state logic, so a reference cause
 drops the pins at the reference edge at which it is decided, together with the
 entry to STAGE1.
 
+NOT_READY is recorded only in ARMED, at an edge where the synchronized
+system-ready level is low. When the rise of the fault summary and the fall of
+the ready level are taken at the same clk_ref edge, STAGE1 is entered two edges
+later with NOT_READY recorded. When the summary is taken one edge earlier,
+STAGE1 is entered without NOT_READY, and the fall of the ready level finds the
+state in STAGE1 and is not recorded. A ready level that falls first records
+NOT_READY with the entry. An amplitude or stale condition first present in
+cycle t, with no other system cause latched, raises the fault summary at the
+clk_sys edge that ends cycle t and drops the system-ready level two edges
+later. Both are taken at one clk_ref edge unless a clk_ref edge takes the
+summary and not yet the ready level (section 4.2).
+
 The escalation prescaler divides clk_ref by PRESCALE + 1 and restarts at the
 entry edge of STAGE1, where the reference enable falls. STAGE2 is entered
 exactly ESC_DELAY * (PRESCALE + 1) reference cycles after the entry edge, and
@@ -906,6 +942,7 @@ ALIGN and a cross-check                      ALIGN uses XC_DIFF of the cycle aft
 Write to a covered word and a CRC pass end   The pass is discarded and restarts
 CMD write and a system cause                 The pins stay low
 Protected write after KEY, any outcome       The unlock is consumed
+Fault summary and ready fall at one edge     STAGE1, with NOT_READY recorded
 System reset during a bridged access         The access is performed at most once and its
                                              response is discarded, the bridge refuses until in step
 ============================================ ==========================================================

@@ -19,7 +19,8 @@ import encoder_stim as stim  # noqa: E402
 from model.scu import regs_model as rm  # noqa: E402
 from model.scu import sample_model as sm  # noqa: E402
 from model.scu.regs_model import ARMED, MASK32, SAFE, STAGE1, STAGE2  # noqa: E402
-from model.scu.scu_model import READBACK, REFCLK_MISS, Divergence, ScuModel  # noqa: E402
+from model.scu.scu_model import (READBACK, REFCLK_MISS, Divergence, ScuModel,  # noqa: E402
+                                 taken_edges)
 from safety_apb import LevelMonitor, now_ps, resolve  # noqa: E402
 from scu_seq import Scu  # noqa: E402
 from tb_env import REF_PERIOD_PS, REG, SYS_PERIOD_PS  # noqa: E402
@@ -188,6 +189,36 @@ class RandomBench:
     def edge_now(self):
         return self.edges.count
 
+    def edge_after(self, time_ps):
+        """Index of the first clk_ref edge after a time, ahead of the count at the period."""
+        edges = self.edges
+        if not edges.times or time_ps < edges.times[-1]:
+            return edges.index_at(time_ps) + 1
+        return edges.count + (time_ps - edges.times[-1]) // REF_PERIOD_PS + 1
+
+    def edge_time(self, index):
+        edges = self.edges
+        if index <= edges.count:
+            return edges.time_of(index)
+        return edges.times[-1] + (index - edges.count) * REF_PERIOD_PS
+
+    def taken(self, cycle):
+        """clk_ref edges that can take a system level launched at a clk_sys edge."""
+        return taken_edges(self.time_of(cycle), self.edge_after, self.edge_time)
+
+    def sample_marks(self):
+        return len(self.model.sample.launches), len(self.model.sample.losses)
+
+    def note_sample_levels(self, first_edge, last_edge, marks):
+        """Level change of the sample path, with the exact launch of the fault summary
+        and of the ready fall where the sample model gives them."""
+        sample = self.model.sample
+        launches = sample.launches[marks[0]:]
+        losses = sample.losses[marks[1]:]
+        fault_edges = self.taken(min(cycle for cycle, _bits in launches)) if launches else None
+        ready_edges = self.taken(min(losses) + sm.READY_DELAY) if losses else None
+        self.model.note_levels(first_edge, last_edge, fault_edges, ready_edges)
+
     # -------------------------------------------------------------------------
     # Reporting
     # -------------------------------------------------------------------------
@@ -295,10 +326,6 @@ class RandomBench:
         if static.data is not None:
             return static.data
         sample = model.sample.registers()
-        if name == "XC_DIFF" and model.sample.xc_candidates is not None:
-            values = {value & MASK32 for value in model.sample.xc_candidates}
-            model.sample.resolve_xc_diff(observed)
-            return values
         if name in sample:
             return sample[name]
         if name == "ERR":
@@ -306,8 +333,7 @@ class RandomBench:
         if name == "LATE_ADDR":
             return model.late_addr
         if name == "CAUSE":
-            if model.sample.maybe:
-                model.sample.resolve_causes(observed & sm.SAMPLE_CAUSES)
+            model.sample.settle()
             return model.record
         if name == "NMI":
             return model.nmi if model.nmi_known else {0, 1}
@@ -626,8 +652,9 @@ class RandomBench:
             return
         pins_high = self.pins_high_expected()
         edge = self.edges.index_at(self.time_of(due))
+        marks = self.sample_marks()
         self.model.sample.advance(self.cycle)
-        self.model.note_levels(edge, edge)
+        self.note_sample_levels(edge, edge, marks)
         self.note(f"stale condition from cycle {due}")
         self.trip_event(self.time_of(due + 5), "stale gap", pins_high)
         self.count("stale_gap")
@@ -703,16 +730,19 @@ class RandomBench:
         pins_high = self.pins_high_expected()
         start_edge = self.edge_now()
         events_before = len(self.model.sample.events)
+        marks = self.sample_marks()
         task = cocotb.start_soon(self.encoders.run(self.cycle_of))
         if concurrent is not None:
             await concurrent()
         await task
         await ClockCycles(self.dut.clk_sys_i, DRAIN_CYCLES)
-        self.apply_stream(start_edge, events_before, pins_high)
+        self.apply_stream(start_edge, events_before, pins_high, marks)
         self.count("encoder_burst")
 
-    def consume_stream(self, last_cycle):
-        """Give the model the samples accepted up to a cycle, for a reset in mid-stream."""
+    def consume_stream(self, last_cycle, reset_cycle):
+        """Give the model the samples accepted up to a cycle, for a reset in mid-stream.
+
+        Their cross-checks all finish before the reset, which the model reaches."""
         accepted = {}
         for index in (0, 1):
             items = self.encoders.take(index, last_cycle)
@@ -723,9 +753,9 @@ class RandomBench:
                                np.array([sm.sign_extend(item[2], self.width) for item in items]))
         if accepted:
             self.model.sample.stream(accepted)
-        self.model.sample.advance(last_cycle)
+        self.model.sample.advance(reset_cycle)
 
-    def apply_stream(self, start_edge, events_before, pins_high):
+    def apply_stream(self, start_edge, events_before, pins_high, marks):
         model = self.model
         accepted = {}
         for index in (0, 1):
@@ -738,13 +768,11 @@ class RandomBench:
         if accepted:
             model.sample.stream(accepted)
         model.sample.advance(self.cycle)
-        all_events = model.sample.events[events_before:]
-        new_events = [(cycle, bits & ~model.sample.maybe) for cycle, bits in all_events
-                      if bits & ~model.sample.maybe]
+        new_events = model.sample.events[events_before:]
         if new_events:
             first_cycle = min(cycle for cycle, _bits in new_events)
-            earliest = min(cycle for cycle, _bits in all_events)
-            latest = max(cycle for cycle, _bits in all_events)
+            earliest = min(cycle for cycle, _bits in new_events)
+            latest = max(cycle for cycle, _bits in new_events)
             first_edge = self.edges.index_at(self.time_of(earliest))
             last_edge = self.edges.index_at(self.time_of(latest + LATENCY_LIMIT))
             names = [sm.CAUSE_NAMES.get(bit, hex(bit)) for _c, bits in new_events
@@ -759,11 +787,11 @@ class RandomBench:
                                  ("OVERSPEED", "overspeed_fault")):
                 if cause in names:
                     self.count(event)
-            model.note_levels(first_edge, last_edge)
+            self.note_sample_levels(first_edge, last_edge, marks)
             self.trip_event(self.time_of(first_cycle), f"sample conditions {names}", pins_high,
                             earliest=self.time_of(earliest))
         else:
-            model.note_levels(start_edge, self.edge_now())
+            self.note_sample_levels(start_edge, self.edge_now(), marks)
 
     # -------------------------------------------------------------------------
     # Waiting with the watchdog and encoders kept alive
@@ -1343,7 +1371,7 @@ class Operations:
             await RisingEdge(dut.clk_sys_i)
             dut.rst_sys_ni.value = 0
             reset_cycle.append(bench.cycle)
-            bench.consume_stream(bench.cycle - bench.width - 11)
+            bench.consume_stream(bench.cycle - bench.width - 11, bench.cycle)
             bench.close_energize()
             await ClockCycles(dut.clk_sys_i, 3)
             bench.apb.abort()
@@ -1386,7 +1414,7 @@ class Operations:
             await ClockCycles(dut.clk_sys_i, rng.randrange(20, 300))
             await RisingEdge(dut.clk_sys_i)
             dut.rst_ref_ni.value = 0
-            bench.consume_stream(bench.cycle - bench.width - 11)
+            bench.consume_stream(bench.cycle - bench.width - 11, bench.cycle)
             bench.close_energize()
             await ClockCycles(dut.clk_sys_i, 6)
             result = await bench.apb.access(bench.offset(rng.choice(("REF_ID", "ESC_STATUS",

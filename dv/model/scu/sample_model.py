@@ -24,6 +24,32 @@ OVERFLOW = 1 << 7
 SAMPLE_CAUSES = ENC0_AMP | ENC1_AMP | ENC0_STALE | ENC1_STALE | DISAGREE | OVERSPEED \
     | DOOR_ZONE | OVERFLOW
 
+# Cycles from a handshake (cycle h) to the first cycle in which the RTL presents a
+# condition that the sample causes, and to the cycle in which its angle reaches the
+# motion unit. The stale delay counts from the stale onset c of the datasheet.
+AMP_DELAY = 6
+STALE_DELAY = 5
+ZONE_DELAY = 3
+READY_DELAY = 2
+
+
+def result_delay(width):
+    return width + 8
+
+
+def condition_delays(width):
+    return {
+        ENC0_AMP: AMP_DELAY,
+        ENC1_AMP: AMP_DELAY,
+        ENC0_STALE: STALE_DELAY,
+        ENC1_STALE: STALE_DELAY,
+        OVERFLOW: width + 10,
+        DOOR_ZONE: width + 11,
+        OVERSPEED: width + 13,
+        DISAGREE: width + 14,
+    }
+
+
 CAUSE_NAMES = {
     ENC0_AMP: "ENC0_AMP",
     ENC1_AMP: "ENC1_AMP",
@@ -188,12 +214,14 @@ class EncoderState:
         self.last_valid = 0
         self.amp = False
         self.stale = False
+        self.onset = None
 
     def restart(self, cycle):
         self.invalid_run = 0
         self.last_valid = cycle
         self.amp = False
         self.stale = False
+        self.onset = None
 
     def stale_at(self, cycle):
         """Stale condition once the gap to cycle has passed the limit."""
@@ -245,6 +273,11 @@ class SamplePathModel:
     Samples are given with the clk_sys edge of their handshake. Both front
     ends and both channels have equal latency, so samples accepted at one
     edge meet in the motion unit in one cycle.
+
+    A cross-check waits in pending until no loss of reference can still come
+    before its angles reach the motion unit. launches keeps the RTL cycle of
+    each new sample-path condition and losses the cycle of each loss of the
+    pair of references, for the crossings to the reference side.
     """
 
     def __init__(self, width, has_diverse=True, has_enc1=True):
@@ -279,6 +312,10 @@ class SamplePathModel:
         self.causes = causes
         self.conditions = 0
         self.events = []
+        self.launches = []
+        self.losses = []
+        self.pending = []
+        self.loss_onset = [None, None]
         self.largest_difference = 0
         self.cycle = cycle
 
@@ -352,7 +389,7 @@ class SamplePathModel:
 
     def set_door(self, is_open, cycle=None):
         self.door_open = bool(is_open)
-        self._evaluate(self.cycle if cycle is None else cycle)
+        self._evaluate(self.cycle if cycle is None else cycle, door=True)
 
     # -------------------------------------------------------------------------
     # Observation
@@ -382,7 +419,8 @@ class SamplePathModel:
         return still
 
     def registers(self):
-        """Read values of the motion status registers."""
+        """Read values of the motion status registers, every result arrived."""
+        self.settle()
         values = {
             "POS_A": unsigned32(self.channels[0].position),
             "SPEED_A": unsigned32(saturate(self.speed(0), 32)),
@@ -467,6 +505,11 @@ class SamplePathModel:
         """Move time forward with no samples, for stale checks."""
         self._evaluate(cycle)
 
+    def settle(self):
+        """Apply every pending cross-check, as at a quiescent point."""
+        while self.pending:
+            self._apply_check(*self.pending.pop(0))
+
     def _cycle(self, cycle, work):
         self._evaluate(cycle - 1)
 
@@ -480,8 +523,11 @@ class SamplePathModel:
                 encoder.last_valid = cycle
             else:
                 encoder.invalid_run += 1
-            encoder.amp = encoder.invalid_run > encoder.config.invalid_limit
-        self._update_references()
+            amp = encoder.invalid_run > encoder.config.invalid_limit
+            if amp and not encoder.amp:
+                encoder.onset = cycle + AMP_DELAY
+            encoder.amp = amp
+        self._update_references(cycle)
 
         # unwrap, position and speed
         delivered = False
@@ -491,20 +537,32 @@ class SamplePathModel:
             self.channels[index].update(angle, self.width, self.motion.speed_k)
             delivered = True
 
-        # cross-check
-        if delivered and self.has_channel_b:
-            if self.referenced(0) and self.referenced(1):
-                diff = self._difference()
-                self.xc_diff = saturate(diff, POS_BITS)
-                self.largest_difference = max(self.largest_difference, abs(diff))
-                if abs(diff) <= 1 + self.motion.xc_tol:
-                    self.run = 0
-                else:
-                    self.run += 1
-            else:
-                self.run = 0
+        # cross-check, applied once no loss can overtake its angles
+        if delivered and self.has_channel_b and self.referenced(0) and self.referenced(1):
+            self.pending.append((cycle, self._difference()))
 
-        self._evaluate(cycle)
+        self._evaluate(cycle, handshake=cycle)
+
+    def _apply_check(self, handshake, diff):
+        self.xc_diff = saturate(diff, POS_BITS)
+        self.largest_difference = max(self.largest_difference, abs(diff))
+        if abs(diff) <= 1 + self.motion.xc_tol:
+            self.run = 0
+            return
+        self.run += 1
+        if self.run > self.motion.xc_debounce and not self.conditions & DISAGREE:
+            self.events.append((handshake, DISAGREE))
+            self.launches.append((handshake + condition_delays(self.width)[DISAGREE], DISAGREE))
+            self.conditions |= DISAGREE
+            self.causes |= DISAGREE
+
+    def _lose_checks(self, onset):
+        """A loss of reference first present in RTL cycle onset stops the later angles."""
+        delay = result_delay(self.width)
+        while self.pending and self.pending[0][0] + delay < onset:
+            self._apply_check(*self.pending.pop(0))
+        self.pending = []
+        self.run = 0
 
     def _difference(self):
         position_a = self.channels[0].position
@@ -513,18 +571,39 @@ class SamplePathModel:
         offset = sign_extend(self.motion.xc_offset, POS_BITS)
         return position_a - scaled_b - offset - self.align_adjust
 
-    def _update_references(self):
+    def _update_references(self, cycle):
+        both = self.channels[0].preset_done and \
+            (self.channels[1].preset_done or not self.has_channel_b)
+        onsets = []
         for index in (0, 1):
-            lost = self.encoders[self.source(index)].loss or self.sysclk_fault
+            encoder = self.encoders[self.source(index)]
+            lost = encoder.loss or self.sysclk_fault
             if self.channels[index].preset_done and lost:
                 self.channels[index].preset_done = False
+                onset = encoder.onset if (encoder.amp or encoder.stale) and encoder.onset \
+                    else cycle
+                self.loss_onset[index] = onset
+                onsets.append(onset)
+        if onsets:
+            onset = min(onsets)
+            if both:
+                self.losses.append(onset)
+            self._lose_checks(onset)
 
-    def _evaluate(self, cycle):
+    def _evaluate(self, cycle, handshake=None, door=False):
         """Update the conditions at a cycle and latch new causes."""
         self.cycle = max(self.cycle, cycle)
         for encoder in self.encoders:
-            encoder.stale = encoder.stale_at(cycle)
-        self._update_references()
+            stale = encoder.stale_at(cycle)
+            if stale and not encoder.stale:
+                encoder.onset = encoder.last_valid + encoder.config.stale_limit + 1 + STALE_DELAY
+            encoder.stale = stale
+        self._update_references(cycle)
+
+        # pending checks that no later loss can reach
+        delay = result_delay(self.width)
+        while self.pending and self.pending[0][0] + delay < cycle:
+            self._apply_check(*self.pending.pop(0))
 
         conditions = 0
         encoder_count = 2 if self.has_enc1 else 1
@@ -553,6 +632,36 @@ class SamplePathModel:
 
         rising = conditions & ~self.conditions
         if rising:
-            self.events.append((cycle, rising))
+            self._note_rising(cycle, rising, handshake, door)
         self.conditions = conditions
         self.causes |= conditions
+
+    def _note_rising(self, cycle, rising, handshake, door):
+        """Event cycles in handshake time and condition cycles in RTL time."""
+        delays = condition_delays(self.width)
+        stale_bits = rising & (ENC0_STALE | ENC1_STALE)
+        other = rising & ~stale_bits
+        for index in (0, 1):
+            bit = ENC0_STALE << index
+            if stale_bits & bit:
+                onset = self.encoders[index].onset
+                self.events.append((onset - STALE_DELAY, bit))
+                self.launches.append((onset, bit))
+        if not other:
+            return
+        self.events.append((cycle, other))
+        for bit in CAUSE_NAMES:
+            if not other & bit:
+                continue
+            if bit in (ENC0_AMP, ENC1_AMP):
+                launch = self.encoders[0 if bit == ENC0_AMP else 1].onset
+            elif bit == DOOR_ZONE and door:
+                launch = cycle + ZONE_DELAY
+            elif bit == DOOR_ZONE and not self.referenced(0) \
+                    and self.loss_onset[0] is not None:
+                launch = self.loss_onset[0] + ZONE_DELAY
+            elif handshake is not None:
+                launch = handshake + delays[bit]
+            else:
+                launch = cycle
+            self.launches.append((launch, bit))

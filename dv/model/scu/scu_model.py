@@ -22,11 +22,42 @@ NOT_READY = 1 << 7
 LEVEL_EDGES_FIRST = 1
 LEVEL_EDGES_LAST = 10
 
+# A crossing path is constrained to one clk_sys period, so a clk_ref edge that comes
+# within that window after a level is launched may take it or leave it to the next edge
+CROSSING_WINDOW_PS = 3000
+
+# Edges from the clk_ref edge that takes a system level to the edge that acts on it
+DECIDE_EDGES = 2
+
 STAGE_STATES = (STAGE1, STAGE2, HALTED)
 
 
 class Divergence(AssertionError):
     pass
+
+
+def taken_edges(launch_ps, edge_after, edge_time):
+    """clk_ref edges that can take a system level launched at a clk_sys edge.
+
+    edge_after(time) is the index of the first clk_ref edge after a time and
+    edge_time(index) the time of an edge."""
+    first = edge_after(launch_ps)
+    if edge_time(first) - launch_ps <= CROSSING_WINDOW_PS:
+        return {first, first + 1}
+    return {first}
+
+
+def entry_outcomes(fault_edges, ready_edges):
+    """Entry edges and NOT_READY outcomes for a fault summary rise and a ready fall
+    taken at the given clk_ref edges; either may be None when it does not change."""
+    never = float("inf")
+    entries = set()
+    recorded = set()
+    for fault in fault_edges or [never]:
+        for ready in ready_edges or [never]:
+            entries.add(min(fault, ready) + DECIDE_EDGES)
+            recorded.add(ready <= fault)
+    return sorted(entries), recorded
 
 
 # -----------------------------------------------------------------------------
@@ -79,88 +110,6 @@ class WatchdogModel(ReferenceModel):
 
 
 # -----------------------------------------------------------------------------
-# Sample path with the channel latency around a lost reference
-# -----------------------------------------------------------------------------
-
-# Cycles of doubt beyond the channel latency when a reference is lost
-LOSS_SLACK = 4
-
-
-class BlockSampleModel(sm.SamplePathModel):
-    """Sample path with the doubt that a lost reference leaves in the cross-check.
-
-    The amplitude and stale conditions act a few cycles after the handshake, the
-    angles of the same samples reach the cross-check up to one channel latency
-    later, and the datasheet fixes neither offset. The cross-checks of the
-    samples accepted within that latency before a loss may or may not run, so
-    XC_DIFF keeps each result it could hold, and a disagreement raised in that
-    span is a maybe until a read of CAUSE decides it."""
-
-    def __init__(self, width, has_diverse=True, has_enc1=True):
-        super().__init__(width, has_diverse, has_enc1)
-        self.latency = width + 3
-        self.diff_history = []
-        self.xc_candidates = None
-        self.maybe = 0
-
-    def reset_system(self, cycle=0, keep_record=False):
-        super().reset_system(cycle, keep_record)
-        self.diff_history = []
-        self.xc_candidates = None
-        if not keep_record:
-            self.maybe = 0
-
-    def reset_record(self):
-        super().reset_record()
-        self.maybe = 0
-
-    def clear_causes(self, mask=0xFFFF):
-        super().clear_causes(mask)
-        self.maybe &= ~mask | self.causes
-
-    def _cycle(self, cycle, work):
-        both_before = self.referenced(0) and self.referenced(1)
-        super()._cycle(cycle, work)
-        both_after = self.referenced(0) and self.referenced(1)
-        if not self.has_channel_b:
-            return
-        checked = any(ok for _index, ok, _angle in work.get("ch", []))
-        if both_before and both_after and checked:
-            self.diff_history.append((cycle, self.xc_diff))
-            self.diff_history = self.diff_history[-256:]
-            self.xc_candidates = None
-        elif both_before and not both_after:
-            first = cycle - self.latency - LOSS_SLACK
-            values = {self.xc_diff}
-            earlier = [diff for when, diff in self.diff_history if when < first]
-            if earlier:
-                values.add(earlier[-1])
-            values.update(diff for when, diff in self.diff_history if when >= first)
-            self.xc_candidates = values if len(values) > 1 else None
-            for when, bits in self.events:
-                if when >= first and bits & sm.DISAGREE:
-                    self.maybe |= sm.DISAGREE
-
-    def resolve_xc_diff(self, observed):
-        """Keep the XC_DIFF a read has shown, when it is one of the candidates."""
-        value = sm.sign_extend(observed, 32)
-        if self.xc_candidates is None or value not in self.xc_candidates:
-            return False
-        self.xc_diff = value
-        self.xc_candidates = None
-        return True
-
-    def resolve_causes(self, observed):
-        """Compare CAUSE bits of the sample path, settling the maybe bits; False on mismatch."""
-        certain = sm.SAMPLE_CAUSES & ~self.maybe
-        if (observed & certain) != (self.causes & certain):
-            return False
-        self.causes = (self.causes & ~self.maybe) | (observed & self.maybe)
-        self.maybe = 0
-        return True
-
-
-# -----------------------------------------------------------------------------
 # Whole block
 # -----------------------------------------------------------------------------
 
@@ -176,8 +125,8 @@ class ScuModel:
         self.header = header
         self.options = options
         self.regs = RegisterModel(header, options)
-        self.sample = BlockSampleModel(options.sample_w, bool(options.has_diverse),
-                                       bool(options.has_enc1))
+        self.sample = sm.SamplePathModel(options.sample_w, bool(options.has_diverse),
+                                         bool(options.has_enc1))
         self.other_causes = 0
         self.sys_in_reset = False
         self.nmi = 0
@@ -265,8 +214,13 @@ class ScuModel:
     def settled_levels(self):
         return self.transitions[-1][2] if self.transitions else self.levels_initial
 
-    def note_levels(self, first_edge, last_edge):
-        """Record a change of the system levels caused between two clk_ref edge counts."""
+    def note_levels(self, first_edge, last_edge, fault_edges=None, ready_edges=None):
+        """Record a change of the system levels caused between two clk_ref edge counts.
+
+        fault_edges and ready_edges are the clk_ref edges that can take the rise of
+        the fault summary and the fall of the ready level, where their launch is known
+        to the clk_sys cycle; the entry and NOT_READY then follow exactly, except
+        where an edge falls in the crossing window."""
         levels = self.levels()
         if levels == self.settled_levels():
             return
@@ -275,7 +229,20 @@ class ScuModel:
         last = last_edge + LEVEL_EDGES_LAST
         self.transitions.append((first, last, levels))
         fault, ready = levels
+        fault_rises = fault and not old_fault
+        ready_falls = old_ready and not ready
+        exact = (fault_edges or not fault_rises) and (ready_edges or not ready_falls)
         if self.phase == ARMED and not self.entries and (fault or not ready):
+            if exact and (fault_rises or ready_falls):
+                entries, recorded = entry_outcomes(fault_rises and fault_edges,
+                                                   ready_falls and ready_edges)
+                self.entries = entries
+                self._enter_stage(entries[0], entries[-1])
+                if recorded == {True}:
+                    self.wdg.causes |= NOT_READY
+                elif True in recorded:
+                    self._maybe(NOT_READY, entries[-1])
+                return
             self.entries = list(range(first, last + 1))
             self._enter_stage(first, last)
             if not ready:
@@ -283,8 +250,15 @@ class ScuModel:
                     self._maybe(NOT_READY, last)
                 else:
                     self.wdg.causes |= NOT_READY
-        elif self.entries and not ready and old_ready:
-            if max(self.entries) >= first:
+        elif self.entries and ready_falls:
+            if ready_edges:
+                recorded = {ready + DECIDE_EDGES <= entry for ready in ready_edges
+                            for entry in self.entries}
+                if recorded == {True}:
+                    self.wdg.causes |= NOT_READY
+                elif True in recorded:
+                    self._maybe(NOT_READY, max(self.entries))
+            elif max(self.entries) >= first:
                 self._maybe(NOT_READY, last)
 
     def _maybe(self, bits, until):

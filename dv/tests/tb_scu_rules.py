@@ -1,0 +1,361 @@
+# =============================================================================
+# tb_scu_rules.py : results in flight and NOT_READY order
+# =============================================================================
+
+import sys
+from pathlib import Path
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+import encoder_stim as stim  # noqa: E402
+from model.scu import regs_model as rm  # noqa: E402
+from model.scu import sample_model as sm  # noqa: E402
+from model.scu.scu_model import NOT_READY, entry_outcomes, taken_edges  # noqa: E402
+from safety_apb import now_ps, resolve  # noqa: E402
+from scu_seq import Scu  # noqa: E402
+from tb_env import REF_PERIOD_PS, SYS_PERIOD_PS  # noqa: E402
+from tb_sample import ENC_FIELDS, MOTION_FIELDS, open_window  # noqa: E402
+
+# -----------------------------------------------------------------------------
+# Settings
+# -----------------------------------------------------------------------------
+
+# Ticks of one reference cycle and a stage two out of reach, so ESC_TIMER counts the
+# edges since the entry
+RULE_REFERENCE = {
+    "PRESCALE": 0,
+    "WDG_OPEN": 0,
+    "WDG_CLOSE": rm.WDG_CLOSE_MAX,
+    "ESC_DELAY": 0xFFFF,
+    "RST_PULSE": 2,
+}
+
+ANGLE = 5000
+SETTLE_SAMPLES = 16
+HOLD_SAMPLES = 64
+STEP = 5
+RUN = 12
+DRAIN_CYCLES = 100
+
+
+# -----------------------------------------------------------------------------
+# Bench
+# -----------------------------------------------------------------------------
+
+class RuleBench:
+    """Samples placed at exact handshake edges, with the sample model beside them."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.scu = Scu(dut)
+        self.options = self.scu.options
+        self.width = self.options.sample_w
+        self.model = sm.SamplePathModel(self.width, bool(self.options.has_diverse),
+                                        bool(self.options.has_enc1))
+        self.encoders = []
+        self.edge_zero = 0
+        self.ports = [(dut.enc0_valid_i, dut.enc0_sin_i, dut.enc0_cos_i, dut.enc0_ready_o),
+                      (dut.enc1_valid_i, dut.enc1_sin_i, dut.enc1_cos_i, dut.enc1_ready_o)]
+        self.mask = (1 << self.width) - 1
+
+    async def start(self):
+        await self.scu.power_on()
+        self.scu.quiet_apb_master()
+        self.edge_zero = now_ps()
+
+    # Time
+    def cycle_of(self, time_ps):
+        return round((time_ps - self.edge_zero) / SYS_PERIOD_PS)
+
+    def time_of(self, cycle):
+        return self.edge_zero + cycle * SYS_PERIOD_PS
+
+    @property
+    def cycle(self):
+        return self.cycle_of(now_ps())
+
+    def sys_edge_after(self, time_ps):
+        return self.time_of((time_ps - self.edge_zero) // SYS_PERIOD_PS + 1)
+
+    def ref_edge_after(self, time_ps):
+        edges = self.scu.ref_edges
+        if time_ps < edges.times[-1]:
+            return edges.index_at(time_ps) + 1
+        return edges.count + (time_ps - edges.times[-1]) // REF_PERIOD_PS + 1
+
+    def ref_edge_time(self, index):
+        edges = self.scu.ref_edges
+        if index <= edges.count:
+            return edges.time_of(index)
+        return edges.times[-1] + (index - edges.count) * REF_PERIOD_PS
+
+    def taken(self, cycle):
+        return taken_edges(self.time_of(cycle), self.ref_edge_after, self.ref_edge_time)
+
+    # Configuration
+    async def configure(self, encoder, motion):
+        present = (0, 1) if self.options.has_enc1 else (0,)
+        self.encoders = [sm.EncoderConfig(**vars(encoder)) for _ in range(2)]
+        words = {}
+        for index in present:
+            for field, value in zip(ENC_FIELDS, self.encoders[index].words()):
+                words[f"ENC{index}_{field}"] = value
+        for field, value in zip(MOTION_FIELDS, motion.words()):
+            words[field] = value
+        await self.scu.configure(words)
+        await self.scu.enable_encoders()
+        self.model.configure_motion(motion)
+        for index in present:
+            self.encoders[index].enable = True
+            self.model.configure_encoder(index, self.encoders[index], self.cycle)
+
+    async def set_stale_limit(self, limit):
+        for index in (0, 1) if self.options.has_enc1 else (0,):
+            await self.scu.write(f"ENC{index}_STALE_LIMIT", limit)
+            self.encoders[index].stale_limit = limit
+            self.model.configure_encoder(index, self.encoders[index], self.cycle)
+
+    async def preset(self):
+        await self.scu.preset_positions(0, 0)
+        self.model.preset(0, 0 if self.options.has_channel_b else None)
+
+    async def arm(self):
+        await self.scu.configure(reference=RULE_REFERENCE)
+        await self.scu.lock_all()
+        await self.scu.arm()
+        await self.scu.energize()
+        await self.scu.wait_pins_high()
+
+    # Samples
+    def pairs(self, angles0, angles1):
+        """Sample plan from two angle lists in ulp; None leaves the encoder idle."""
+        plan = []
+        for angle0, angle1 in zip(angles0, angles1):
+            entry = []
+            for angle in (angle0, angle1):
+                if angle is None:
+                    entry.append(None)
+                elif angle == "zero":
+                    entry.append((0, 0))
+                else:
+                    sin, cos = stim.exact_vectors(self.width, np.array([angle]))
+                    entry.append((int(sin[0]), int(cos[0])))
+            plan.append(entry)
+        return plan
+
+    async def play(self, plan, start):
+        """Present the plan from handshake edge start on, one step per clk_sys cycle."""
+        dut = self.dut
+        while self.cycle < start - 1:
+            await RisingEdge(dut.clk_sys_i)
+        assert self.cycle == start - 1, f"stream planned from edge {start}, now {self.cycle}"
+        for step, entry in enumerate(plan):
+            for index, pair in enumerate(entry):
+                valid, sin_pin, cos_pin, _ready = self.ports[index]
+                if pair is None:
+                    valid.value = 0
+                else:
+                    sin_pin.value = pair[0] & self.mask
+                    cos_pin.value = pair[1] & self.mask
+                    valid.value = 1
+            await ReadOnly()
+            for index, pair in enumerate(entry):
+                if pair is not None:
+                    assert resolve(self.ports[index][3]), \
+                        f"enc{index}_ready_o low at edge {start + step}"
+            await RisingEdge(dut.clk_sys_i)
+        for valid, _sin, _cos, _ready in self.ports:
+            valid.value = 0
+
+    def feed(self, plan, start):
+        """Give a plan to the model as accepted at its edges."""
+        streams = {}
+        for index in (0, 1) if self.options.has_enc1 else (0,):
+            cycles, sins, coses = [], [], []
+            for step, entry in enumerate(plan):
+                if entry[index] is not None:
+                    cycles.append(start + step)
+                    sins.append(entry[index][0])
+                    coses.append(entry[index][1])
+            if cycles:
+                streams[index] = (np.array(cycles, dtype=np.int64), np.array(sins),
+                                  np.array(coses))
+        self.model.stream(streams)
+
+    async def run(self, plan, start=None):
+        start = self.cycle + 3 if start is None else start
+        self.feed(plan, start)
+        await self.play(plan, start)
+        await ClockCycles(self.dut.clk_sys_i, DRAIN_CYCLES)
+        self.model.advance(self.cycle)
+        return start
+
+    # Checks
+    async def check_sample_path(self, label):
+        expected = self.model.registers()
+        problems = []
+        for name in ("POS_A", "POS_B", "XC_DIFF"):
+            observed = await self.scu.read(name)
+            if observed != expected[name]:
+                problems.append(f"{name} {sm.sign_extend(observed, 32)}, model "
+                                f"{sm.sign_extend(expected[name], 32)}")
+        causes = (await self.scu.read("CAUSE")) & sm.SAMPLE_CAUSES
+        if causes != self.model.causes & sm.SAMPLE_CAUSES:
+            problems.append(f"CAUSE 0x{causes:x}, model 0x{self.model.causes:x}")
+        assert not problems, f"{label}: " + "; ".join(problems)
+        self.dut._log.info("%s: XC_DIFF %d and CAUSE 0x%x match the model", label,
+                           sm.sign_extend(expected["XC_DIFF"], 32), causes)
+
+
+async def start(dut):
+    bench = RuleBench(dut)
+    await bench.start()
+    return bench
+
+
+async def still_start(bench, encoder, motion):
+    """Configure, settle both encoders at one angle and preset both positions."""
+    await bench.configure(encoder, motion)
+    angles = [ANGLE] * SETTLE_SAMPLES
+    await bench.run(bench.pairs(angles, angles))
+    await bench.preset()
+
+
+# -----------------------------------------------------------------------------
+# Channel results in flight when the reference is lost
+# -----------------------------------------------------------------------------
+
+async def results_in_flight(dut, kind, arrives_first):
+    """RUN disagreeing results, the last one reaching the motion unit one cycle before
+    the amplitude or stale condition (arrives_first) or in its first cycle."""
+    bench = await start(dut)
+    width = bench.width
+    assert bench.options.has_enc1, "the in-flight cases need the second encoder"
+    encoder = open_window(invalid_limit=0)
+    motion = sm.MotionConfig(xc_tol=0, xc_debounce=RUN - 1)
+    await still_start(bench, encoder, motion)
+
+    # encoder 1 walks away from encoder 0, so each result moves XC_DIFF by STEP
+    still = [ANGLE] * HOLD_SAMPLES
+    walk0 = [ANGLE] * RUN
+    walk1 = [ANGLE + STEP * (index + 1) for index in range(RUN)]
+    gap = sm.result_delay(width) - sm.AMP_DELAY + (1 if arrives_first else 0)
+    if kind == "amplitude":
+        angles0 = still + walk0 + [None] * (gap - 1) + ["zero"]
+        angles1 = still + walk1 + [None] * gap
+        plan = bench.pairs(angles0, angles1)
+        await bench.run(plan)
+    else:
+        # the stale condition in cycle c + 5 against the angle of the last sample
+        limit = sm.result_delay(width) - sm.STALE_DELAY + (0 if arrives_first else -1)
+        plan = bench.pairs(still + walk0, still + walk1)
+        start_edge = bench.cycle + 3
+        bench.feed(plan[:HOLD_SAMPLES // 2], start_edge)
+        task = cocotb.start_soon(bench.play(plan, start_edge))
+        await ClockCycles(dut.clk_sys_i, 4)
+        await bench.set_stale_limit(limit)
+        assert bench.cycle < start_edge + HOLD_SAMPLES // 2, "stale limit written too late"
+        await task
+        bench.feed(plan[HOLD_SAMPLES // 2:], start_edge + HOLD_SAMPLES // 2)
+        await ClockCycles(dut.clk_sys_i, DRAIN_CYCLES)
+        bench.model.advance(bench.cycle)
+
+    lost = sm.ENC0_AMP if kind == "amplitude" else sm.ENC0_STALE
+    assert bench.model.causes & lost, f"{kind}: the model saw no loss of reference"
+    disagree = bool(bench.model.causes & sm.DISAGREE)
+    assert disagree == arrives_first, \
+        f"{kind}: the model {'raises' if disagree else 'drops'} DISAGREE for a last result " \
+        f"{'before' if arrives_first else 'in the first cycle of'} the condition"
+    await bench.check_sample_path(f"{kind}, last result "
+                                  f"{'one cycle before' if arrives_first else 'with'} "
+                                  f"the condition")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_result_before_amplitude_condition(dut):
+    await results_in_flight(dut, "amplitude", True)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_result_with_amplitude_condition(dut):
+    await results_in_flight(dut, "amplitude", False)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_result_before_stale_condition(dut):
+    await results_in_flight(dut, "stale", True)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_result_with_stale_condition(dut):
+    await results_in_flight(dut, "stale", False)
+
+
+# -----------------------------------------------------------------------------
+# NOT_READY against the fault summary
+# -----------------------------------------------------------------------------
+
+def loss_start(bench, first_step, same_edge):
+    """Plan step of the invalid sample for which the fault summary and the ready fall
+    reach the reference side at one edge, or the summary one edge earlier."""
+    base = bench.cycle + 40
+    for step in range(first_step, first_step + 60):
+        launch = base + step + sm.AMP_DELAY
+        fault_time = bench.time_of(launch)
+        ready_time = bench.time_of(launch + sm.READY_DELAY)
+        edge_time = bench.ref_edge_time(bench.ref_edge_after(fault_time))
+        if same_edge and edge_time > ready_time + 3000:
+            return base, step
+        if not same_edge and fault_time + 3000 < edge_time <= ready_time:
+            return base, step
+    raise AssertionError("no sample phase gives the wanted arrival order")
+
+
+async def not_ready_order(dut, same_edge):
+    bench = await start(dut)
+    await still_start(bench, open_window(invalid_limit=0), sm.MotionConfig(xc_tol=64))
+    await bench.arm()
+
+    base, step = loss_start(bench, HOLD_SAMPLES, same_edge)
+    angles0 = [ANGLE] * step + ["zero"] + [None] * 40
+    angles1 = [ANGLE] * (step + 41)
+    plan = bench.pairs(angles0, angles1)
+    launches = len(bench.model.launches)
+    losses = len(bench.model.losses)
+    await bench.run(plan, base)
+
+    launch = min(cycle for cycle, _bits in bench.model.launches[launches:])
+    loss = min(bench.model.losses[losses:])
+    fault_edges = bench.taken(launch)
+    ready_edges = bench.taken(loss + sm.READY_DELAY)
+    entries, recorded = entry_outcomes(fault_edges, ready_edges)
+    assert len(entries) == 1 and len(recorded) == 1, "arrival edge inside the crossing window"
+    assert recorded == {same_edge}, "phase search gave the other arrival order"
+    dut._log.info("fault summary taken at clk_ref edge %s, ready fall at %s, entry at %d",
+                  sorted(fault_edges), sorted(ready_edges), entries[0])
+
+    ref_cause = await bench.scu.read("REF_CAUSE")
+    expected = NOT_READY if same_edge else 0
+    assert ref_cause == expected, \
+        f"REF_CAUSE 0x{ref_cause:03x}, model 0x{expected:03x}"
+    result = await bench.scu.apb.read(bench.scu.offset("ESC_TIMER"))
+    timer = rm.escalation_timer(entries[0], result.perform_edge, 0)
+    assert not result.error and result.data == timer, \
+        f"ESC_TIMER {result.data}, model {timer} for an entry at edge {entries[0]}"
+    state = await bench.scu.escalation_state()
+    assert state == rm.STAGE1, f"escalation state {rm.STATE_NAMES.get(state)}"
+    await bench.check_sample_path("after the loss")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_not_ready_with_fault_at_one_edge(dut):
+    await not_ready_order(dut, True)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_not_ready_after_fault_one_edge_later(dut):
+    await not_ready_order(dut, False)

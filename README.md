@@ -230,12 +230,6 @@ the netlist. The whole target took 12 minutes.
   Whether the model missed a stage-one entry before the reset or the RTL
   raised the stage level without one has not been analysed. The five CI seeds
   and eight other exploration seeds pass.
-- The datasheet does not state whether channel results still in the
-  pipelines update XC_DIFF and raise DISAGREE after an amplitude or stale
-  condition has dropped the position reference, nor whether NOT_READY is
-  recorded when a system fault and the fall of the system-ready level reach
-  the reference side at the same edge. The random test accepts either
-  outcome in both cases.
 - The speed filter proof runs at SAMPLE_W = 24 only, to keep it within the CI
   time. Widths 10 and 18 were proved once outside CI.
 - The challenge-response proof reaches the sequence wrap through induction
