@@ -2,9 +2,7 @@
 # ls_env.py : testbench environment of the tks_lockstep top
 # =============================================================================
 
-"""Testbench of tks_lockstep: core models, system buses, APB, faults and the oracle.
-
-Typical use in a cocotb test::
+"""Typical use in a cocotb test::
 
     env = LockstepEnv(dut, program, seed=0x1234)
     await env.start()                       # clock, reset, windows

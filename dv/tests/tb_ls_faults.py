@@ -11,8 +11,10 @@ from ls_env import (FATAL, GROUP_AUX, GROUP_DATA, GROUP_FETCH, GROUP_NAMES, GROU
                     LEAD, REG, TRAIL, BusConfig, LockstepEnv)
 from model.lockstep import core, progen
 
-CAMPAIGN_SEEDS = [int(seed, 0) for seed in
-                  os.environ.get("TKS_LS_FAULT_SEEDS", "0xF1,0xF2,0xF3,0xF4,0xF5,0xF6").split(",")]
+CAMPAIGN_SEEDS = [int(seed, 0) for seed in os.environ.get(
+    "TKS_LS_FAULT_SEEDS", ",".join(hex(0xF1 + number) for number in range(16))).split(",")]
+# Runs per group and core in the flip and INJECT tests
+REPEATS = 2
 BLOCKS = 16
 # Without device reads no flag can be fatal DEVICE_READ
 NO_DEVICE_READS = {"device": 0, "interrupt": 0, "aux": 0, "load_error": 0}
@@ -33,8 +35,8 @@ def small_program(dut, seed, blocks=BLOCKS):
 
 def buses(seed):
     draw = random.Random(seed)
-    return (BusConfig(draw.choice((1.0, 0.7, 0.4)), (1, draw.choice((1, 3, 6)))),
-            BusConfig(draw.choice((1.0, 0.7, 0.4)), (1, draw.choice((1, 3, 6)))))
+    return (BusConfig(draw.choice((1.0, 0.7, 0.4, 0.25)), (1, draw.choice((1, 3, 6, 12)))),
+            BusConfig(draw.choice((1.0, 0.7, 0.4, 0.25)), (1, draw.choice((1, 3, 6, 12)))))
 
 
 async def started(dut, program, seed, **options):
@@ -104,7 +106,8 @@ async def expect_fatal(env, name, cause, rollbacks=None):
 @cocotb.test()
 async def test_testbench_flips(dut):
     """One flip per group and core at a random cycle, each rolled back and contained."""
-    for number, (core_number, group) in enumerate((c, g) for c in CORES for g in GROUPS):
+    runs = [(c, g) for c in CORES for g in GROUPS] * REPEATS
+    for number, (core_number, group) in enumerate(runs):
         seed = 0x7B00 + number
         draw = random.Random(seed)
         env = await started(dut, small_program(dut, seed), seed)
@@ -118,7 +121,8 @@ async def test_testbench_flips(dut):
 @cocotb.test()
 async def test_inject_register(dut):
     """INJECT flips of every group of both cores, each rolled back and contained."""
-    for number, (core_number, group) in enumerate((c, g) for c in CORES for g in GROUPS):
+    runs = [(c, g) for c in CORES for g in GROUPS] * REPEATS
+    for number, (core_number, group) in enumerate(runs):
         seed = 0x1E00 + number
         draw = random.Random(seed)
         env = await started(dut, small_program(dut, seed), seed)
@@ -139,9 +143,20 @@ async def test_random_campaign(dut):
         env = await started(dut, small_program(dut, seed, blocks=30), seed, retry=0x01000008)
         span = max(instruction_count(env), 20)
         for _ in range(draw.randint(1, 3)):
+            cycle = env.cycle + draw.randrange(1, span)
+            if draw.random() < 0.25:
+                # A spurious valid from an idle port; a lead fetch would go straight
+                # to the system bus, so that one is left out
+                core_number, group = draw.choice(((LEAD, GROUP_DATA), (TRAIL, GROUP_DATA),
+                                                  (LEAD, GROUP_RETIRE), (TRAIL, GROUP_RETIRE),
+                                                  (TRAIL, GROUP_FETCH)))
+                bit = core.payload_bits(group)
+                env.flip(core_number, group, bit, cycle=cycle, anytime=True,
+                         when=lambda env, out, group=group, core_number=core_number:
+                         not env.models[core_number].group_valid(group))
+                continue
             group = draw.choice(GROUPS)
-            env.flip(draw.choice(CORES), group, env.random_bit(group, draw),
-                     cycle=env.cycle + draw.randrange(1, span))
+            env.flip(draw.choice(CORES), group, env.random_bit(group, draw), cycle=cycle)
         if draw.random() < 0.5:
             await env.run_cycles(draw.randrange(1, span // 2))
             group = draw.choice(GROUPS)
@@ -337,6 +352,25 @@ async def test_second_fault_in_recovery(dut):
                   if step_at(result.steps, cycle) == step or step == "RESTART"]
         assert during, f"{step}: the second fault missed the step, applied at {second.applied}, " \
                        f"steps {result.steps[-8:]}"
+
+
+@cocotb.test()
+async def test_inject_armed_in_recovery(dut):
+    """INJECT armed during RESTORE stays armed and flips the first matching beat after restart."""
+    for number, (core_number, group) in enumerate(((LEAD, GROUP_RETIRE), (TRAIL, GROUP_FETCH),
+                                                    (LEAD, GROUP_DATA), (TRAIL, GROUP_AUX))):
+        seed = 0x7800 + number
+        draw = random.Random(seed)
+        program = progen.random_program(seed, nstate_of(dut), blocks=BLOCKS,
+                                        weights=NO_DEVICE_READS)
+        env = await started(dut, program, seed)
+        env.flip(TRAIL, GROUP_RETIRE, draw.randrange(32), cycle=env.cycle + draw.randrange(5, 30))
+        await env.run(until=lambda env: env.step == "RESTORE")
+        await env.arm_inject(core_number, group, env.random_bit(group, draw))
+        assert env.step == "RESTORE", f"RESTORE ended before INJECT was written ({env.step})"
+        await expect_recovery(env, f"INJECT {label(core_number, group)} armed in RESTORE", 2)
+        status = await env.read("STATUS")
+        assert not status >> 9 & 1, "INJECT still armed after the run"
 
 
 def step_at(steps, cycle):

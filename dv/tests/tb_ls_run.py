@@ -13,8 +13,9 @@ from model.lockstep import core, progen
 # Fixed seeds of the constrained-random runs, overridable for exploration,
 # e.g. TKS_LS_SEEDS=0x10,0x11
 SEEDS = [int(seed, 0) for seed in
-         os.environ.get("TKS_LS_SEEDS", "0xA11CE,0xB0B,0xC0FFEE,0xD1CE").split(",")]
-BLOCKS = int(os.environ.get("TKS_LS_BLOCKS", "40"))
+         os.environ.get("TKS_LS_SEEDS", "0xA11CE,0xB0B,0xC0FFEE,0xD1CE,0xE66,0xF00D,0x1EAF,"
+                        "0x2B1D").split(",")]
+BLOCKS = int(os.environ.get("TKS_LS_BLOCKS", "60"))
 
 
 def random_buses(seed):
