@@ -280,6 +280,7 @@ class Bench:
         self.expect_parity = False
         self.expect_groups = 0
         self.expect_fatal = None
+        self.expect_causes = ()
         self.known_issues = []
         self.known_seen = []
         self.track_order = True
@@ -664,6 +665,10 @@ class Bench:
             if flush and not first_fatal:
                 self.current.flush = cycle
                 self.model.flushed()
+            outcome = cm.FATAL_OUTCOME if first_fatal else cm.ROLLBACK
+            if self.flag_outcome != outcome:
+                self.error(f"flag in cycle {cycle - 1} ended in {outcome}, the model gives "
+                           f"{self.flag_outcome} (fatal cause {self.model.fatal_cause})")
         self._take_compares(cycle - 2)
         self._take_issues(cycle - 1)
         if flush and (lead_in.data_rsp_valid or lead_in.fetch_rsp_valid):
@@ -714,6 +719,10 @@ class Bench:
                     (cycle, core_in.data_rsp_rdata, core_in.data_rsp_error))
 
         # Recovery steps as the core ports show them
+        rollback = self.current
+        if flush and rollback is not None and rollback.flush is not None and \
+                cycle > rollback.flush and not sample.fatal:
+            self.error(f"flush high again {cycle - rollback.flush} cycles into a rollback")
         if lead_in.restore_valid:
             if self.current is not None and self.current.flush is not None:
                 if self.current.restore_first is None:
@@ -762,7 +771,9 @@ class Bench:
         parity = self.expect_parity or not groups
         self.expect_parity = False
         self.flag_outcome = self.model.flag(groups=groups, parity=parity,
+                                            fatal_causes=self.expect_causes,
                                             device_read_open=self.dport.device_read_open())
+        self.expect_causes = ()
         self.compare_active = False
 
     def _compare_events(self, cycle, lead_then, trail_out, groups):

@@ -5,10 +5,12 @@
 import os
 
 import cocotb
+from cocotb.handle import Force, Release
 
 from ls_check_bench import reference, start_bench
 from ls_check_script import alu, read, trap, write
-from ls_check_upset import StuckDiff, Upset, code_data_bit, find_field, low_bit, occupancy
+from ls_check_upset import (StuckDiff, Upset, code_data_bit, find_field, handle, low_bit,
+                            occupancy)
 from model.lockstep import checker_model as cm
 from model.lockstep.core import DATA_BASE, DEVICE_BASE
 
@@ -349,6 +351,30 @@ async def test_selftest_fails_on_stuck_comparator(dut):
         stuck.release()
         await bench.cycles(8)
         await report(bench, (cm.CAUSE, cm.STATUS, cm.SELFTEST_REG, cm.COUNT_ROLLBACK))
+        bench.stop()
+        check_run(bench, ops, fatal=True)
+
+
+@cocotb.test(skip=not FORCEABLE)
+async def test_comparators_disagree(dut):
+    """One comparator of a group sees a difference the other does not: fatal COMPARE,
+    recorded also when a flag with rollback disabled (MISMATCH) meets it."""
+    ops = pad(300)
+    for rollback_en in (1, 0):
+        bench = await start_bench(dut, ops=ops, core_options=WIDE)
+        await bench.write_checked(cm.CTRL, rollback_en)
+        await bench.until(bench.running, 400, "restart")
+        await bench.cycles(20)
+        target = handle(bench.dut, "u_compare.u_fetch_a")._id("diff[3:3]", extended=False)
+        bench.expect_groups = 1 << cm.FETCH
+        bench.expect_causes = (cm.COMPARE,)
+        target.value = Force(1)
+        await bench.until(lambda: bench.samples[-1].fatal, 40, "fatal COMPARE")
+        target.value = Release()
+        await bench.cycles(4)
+        cocotb.log.info(f"ROLLBACK_EN {rollback_en}: model {bench.flag_outcome}, "
+                        f"{cm.FATAL_NAMES[bench.model.fatal_cause]}")
+        await report(bench, (cm.CAUSE, cm.STATUS, cm.COUNT_ROLLBACK))
         bench.stop()
         check_run(bench, ops, fatal=True)
 

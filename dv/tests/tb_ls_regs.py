@@ -352,6 +352,78 @@ async def test_counters_after_rollbacks(dut):
     bench.check()
 
 
+@cocotb.test()
+async def test_status_steps_in_rollback(dut):
+    """STATUS.STEP runs through the recovery steps in order during a rollback."""
+    ops = straight_line(300)
+    bench = await start_bench(dut, ops=ops)
+    await bench.until(bench.running, 400, "restart")
+    start = bench.cycle + 10
+    bench.flip_once(1, cm.AUX, 0, lambda cycle, out: cycle >= start)
+    steps = []
+    while len(steps) < 2 or steps[-1] != cm.RUN or len(bench.rollbacks) < 1:
+        step = await bench.read(cm.STATUS) & 7
+        if not steps or steps[-1] != step:
+            steps.append(step)
+        if bench.cycle > start + 400:
+            break
+    names = [cm.STEP_NAMES[step] for step in steps]
+    cocotb.log.info(f"STATUS.STEP seen: {names}")
+    order = [cm.RUN, cm.FLUSH, cm.DRAIN, cm.RESTORE, cm.RESTART, cm.RUN]
+    position = 0
+    for step in steps:
+        while position < len(order) and order[position] != step:
+            position += 1
+        if position == len(order):
+            bench.error(f"steps out of order: {names}")
+            break
+    if cm.RESTORE not in steps or steps[-1] != cm.RUN:
+        bench.error(f"RESTORE and the return to RUN not both seen: {names}")
+    bench.check()
+
+
+# -----------------------------------------------------------------------------
+# Retry policy
+# -----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_retry_window_boundary(dut):
+    """The count clears after exactly RETRY.WINDOW equal instructions since the restart."""
+    window = 8
+    ops = straight_line(400)
+    bench = await start_bench(dut, ops=ops)
+    await bench.write_checked(cm.RETRY, window << 16 | 1)
+    await bench.until(bench.running, 400, "restart")
+
+    # The trail's n-th last beat after its latest restart differs, so n - 1
+    # instructions have compared equal when the flag is raised
+    plan = [window + 4, window + 1, window]
+    state = {"step": 0, "beats": 0, "restart": None}
+
+    def nth_beat(cycle, out):
+        restart = bench.last_restart_cycle("trail")
+        if restart != state["restart"]:
+            state["restart"], state["beats"] = restart, 0
+        if state["step"] >= len(plan) or not (out.retire_valid and out.retire_last):
+            return False
+        state["beats"] += 1
+        if state["beats"] == plan[state["step"]]:
+            state["step"] += 1
+            return True
+        return False
+
+    bench.flips.append((1, cm.RETIRE, 0, nth_beat))
+    await bench.until(lambda: bench.samples[-1].fatal or bench.done(), 4000, "end")
+    await bench.cycles(10)
+    cocotb.log.info(f"rollbacks {len(bench.rollbacks)}, fatal {bench.samples[-1].fatal}, "
+                    f"model {cm.FATAL_NAMES[bench.model.fatal_cause]}")
+    if len(bench.rollbacks) != 2 or bench.model.fatal_cause != cm.PERMANENT:
+        bench.error("expected two rollbacks and fatal PERMANENT at the third flag")
+    for addr in (cm.CAUSE, cm.COUNT_ROLLBACK, cm.COUNT_MISMATCH, cm.STATUS):
+        await bench.read_checked(addr)
+    bench.check()
+
+
 # -----------------------------------------------------------------------------
 # Counters after a program run in the testbench environment
 # -----------------------------------------------------------------------------

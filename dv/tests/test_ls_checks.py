@@ -75,8 +75,10 @@ def test_lockstep_checks(build, module):
     run_checks(build, module)
 
 
-# A comparator bit stuck at equal needs a build with forceable diff vectors, so
-# this one test runs on a build of its own at the default parameters.
-def test_lockstep_selftest_stuck_bit():
-    run_checks(BUILDS[0], "tb_ls_protect", ["test_selftest_fails_on_stuck_comparator"],
-               forceable=True)
+# Forced comparator bits need a build with forceable diff vectors, so these tests
+# run on a build of their own at the default parameters
+FORCED = ["test_selftest_fails_on_stuck_comparator", "test_comparators_disagree"]
+
+
+def test_lockstep_forced_comparators():
+    run_checks(BUILDS[0], "tb_ls_protect", FORCED, forceable=True)
