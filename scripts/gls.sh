@@ -81,7 +81,7 @@ else
   if stale "$results" || [[ ! -f $passed ]]; then
     command -v yosys > /dev/null || fail "yosys not found"
     rm -f "$passed"
-    TKS_SYN_DIR=$build/syn SYNTH_HIERARCHICAL=0 "$root/scripts/synth.sh" ||
+    TKS_SYN_DIR=$build/syn SYNTH_HIERARCHICAL=0 "$root/scripts/synth.sh" scu ||
       fail "flat synthesis failed, see $build/syn"
     touch "$passed"
   fi

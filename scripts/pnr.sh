@@ -54,14 +54,13 @@ setattr -set dont_touch 1 a:dont_touch
 setattr -mod -set dont_touch 1 A:dont_touch
 EOF
 
-# Signoff figures of a finished run, read back by flow_report.py
+# Signoff figures of a finished run as metrics, read back by flow_report.py
 cat > "$build/final_timing.tcl" << 'EOF'
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
 set_propagated_clock [all_clocks]
-
-set records [open $::env(TKS_RECORDS) w]
+utl::open_metrics $::env(TKS_METRICS)
 set block [ord::get_db_block]
 
 # Cells, area and utilization without fill and tap cells
@@ -79,9 +78,9 @@ foreach inst [$block getInsts] {
 }
 set core [$block getCoreArea]
 set core_area [expr {[ord::dbu_to_microns [$core dx]] * [ord::dbu_to_microns [$core dy]]}]
-puts $records [format "cells\t%d" $cells]
-puts $records [format "area\t%.1f" $area]
-puts $records [format "utilization\t%.1f" [expr {100.0 * $area / $core_area}]]
+utl::metric_integer "tks__design__instance__count" $cells
+utl::metric_float "tks__design__instance__area" $area
+utl::metric_float "tks__design__utilization" [expr {100.0 * $area / $core_area}]
 
 # Signal nets with two or more pins and no wire
 set unrouted 0
@@ -94,7 +93,21 @@ foreach net [$block getNets] {
     incr unrouted
   }
 }
-puts $records [format "unrouted\t%d" $unrouted]
+utl::metric_integer "tks__design__unrouted" $unrouted
+
+# Liberty files of each corner, each one checked against the loaded libraries
+set loaded {}
+foreach library [get_libs *] {
+  lappend loaded [get_property $library filename]
+}
+foreach corner {WC BC} {
+  foreach file $::env(${corner}_LIB_FILES) {
+    if {$file ni $loaded} {
+      error "$file of corner $corner was not loaded"
+    }
+  }
+  utl::metric "tks__liberty__corner:$corner" $::env(${corner}_LIB_FILES)
+}
 
 # Worst slack per clock, check and corner
 foreach clock [all_clocks] {
@@ -103,11 +116,11 @@ foreach clock [all_clocks] {
     foreach {check delay} {setup max hold min} {
       set ends [find_timing_paths -path_delay $delay -scenes $corner -sort_by_slack \
                   -to [get_clocks $clock] -group_path_count 1 -endpoint_path_count 1]
+      set name "tks__timing__${check}__ws__corner:${corner}__clock:$clock"
       if {[llength $ends] == 0} {
-        puts $records [format "none\t%s\t%s\t%s" $check $corner $clock]
+        utl::metric $name none
       } else {
-        puts $records [format "worst\t%s\t%s\t%s\t%.1f" $check $corner $clock \
-                         [get_property [lindex $ends 0] slack]]
+        utl::metric_float $name [get_property [lindex $ends 0] slack]
       }
     }
   }
@@ -119,8 +132,7 @@ report_checks -path_delay min -scenes BC -group_path_count 5 -digits 1 \
   > $::env(REPORTS_DIR)/tks_hold_BC.rpt
 check_setup -verbose > $::env(REPORTS_DIR)/tks_check_setup.rpt
 
-puts $records "end"
-close $records
+utl::close_metrics $::env(TKS_METRICS)
 EOF
 
 flow=(make -f "$FLOW_HOME/Makefile" "WORK_HOME=$build" "NUM_CORES=$cores"
@@ -138,9 +150,10 @@ clean_run() {
 # -----------------------------------------------------------------------------
 
 cd "$build"
+started=$(date +%s)
 for run in "${runs[@]}"; do
   start=$(date +%s)
-  rm -f "$build/$run.records"
+  rm -f "$build/$run.json" "$build/$run.wall.json"
   if [[ $run == top ]]; then
     for unit in "${macros[@]}"; do
       model=$build/results/asap7/tks_scu_$unit/base/${unit}_WC.lib
@@ -159,20 +172,40 @@ for run in "${runs[@]}"; do
     "${flow[@]}" "${config[@]}" generate_abstract > "$build/$run.log" 2>&1 ||
       fail "$run failed, see $build/$run.log"
 
+    # Both corner models of a unit carry the unit name as library name, and
+    # OpenROAD warns about the second one. Each gets the corner in its name,
+    # so that the libraries of the top run can be told apart.
+    results=$build/results/asap7/tks_scu_$run/base
+    for corner in WC BC; do
+      sed -i -E "s/^library \(\"?$run\"?\)/library (${run}_$corner)/" "$results/${run}_$corner.lib"
+      grep -q "^library (${run}_$corner)" "$results/${run}_$corner.lib" ||
+        fail "no library name to rename in ${run}_$corner.lib"
+    done
+
     # The flow names a unit model by corner, but its own macro rules and the
     # synthesis of the top look for a typical one. The slow model stands in.
-    results=$build/results/asap7/tks_scu_$run/base
     cp "$results/${run}_WC.lib" "$results/${run}_typ.lib"
   fi
 
-  TKS_RECORDS=$build/$run.records "${flow[@]}" "${config[@]}" run \
+  # Technology mapping must have had the clock period as its delay target
+  nickname=tks_scu
+  [[ $run == top ]] || nickname=tks_scu_$run
+  period=$(cat "$build/results/asap7/$nickname/base/clock_period.txt" 2> /dev/null || true)
+  [[ $period =~ ^[0-9.]+$ ]] || fail "$run: no clock period for technology mapping"
+  grep -q "STA-1140" "$build"/logs/asap7/"$nickname"/base/*.log &&
+    fail "$run: a Liberty library was read twice under one name"
+
+  TKS_METRICS=$build/$run.json "${flow[@]}" "${config[@]}" run \
     RUN_SCRIPT="$build/final_timing.tcl" RUN_LOG_NAME_STEM=tks_final \
     > "$build/$run.timing.log" 2>&1 || fail "signoff timing of $run failed, see $build/$run.timing.log"
-  echo "pnr: $run took $(($(date +%s) - start)) s"
+  seconds=$(($(date +%s) - start))
+  echo "{\"seconds\": $seconds}" > "$build/$run.wall.json"
+  echo "pnr: $run took $seconds s"
 done
 
 # -----------------------------------------------------------------------------
 # Summary
 # -----------------------------------------------------------------------------
 
-python3 "$root/scripts/flow_report.py" --pnr "$build" | tee "$build/summary.txt"
+echo "pnr: wall time $(($(date +%s) - started)) s"
+python3 "$root/scripts/flow_report.py" --block scu --pnr "$build" | tee "$build/summary.txt"
