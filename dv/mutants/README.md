@@ -1,9 +1,10 @@
 # Mutants
 
-The rows of scu.tsv are deliberate test bugs. Each row is one line of the
-RTL with one fault from a fixed list of operators, drawn once with shuf by
-`scripts/mutants.py draw`, half in control logic and half in the datapath.
-`make mutants` applies each row whose `ci` column is `yes` to a copy of the
+Each block has its own table of mutants (scu.tsv for the supervisor,
+lockstep.tsv for the lockstep checker). The rows are deliberate test bugs.
+Each row is one line of the block's RTL with one fault from a fixed list of
+operators, drawn once with shuf by `scripts/mutants.py draw --block BLOCK`,
+half in control logic and half in the datapath. `make mutants` applies each row whose `ci` column is `yes` to a copy of the
 sources and runs its catching test against that copy. A row is killed when its
 build succeeds and the test fails. A build error or a wall-clock time-out is
 no kill, and so is a pytest error other than a failed test. The old and new
@@ -16,7 +17,7 @@ column is only a hint, which `scripts/mutants.py relocate` brings up to date
 after an edit has moved the rows.
 
 A survivor gets a test that catches it, named in its `test` column, or is
-proved equivalent by the eqy jobs in formal/scu/equiv. A row leaves the table
+proved equivalent by the eqy jobs in formal/BLOCK/equiv. A row leaves the table
 only if it does not build or its line is gone, and later draws only add rows.
 The `waiver` column names the proof of a row proved equivalent, which
 `scripts/equiv.sh` reruns under `make mutants`, or gives the reason for a
