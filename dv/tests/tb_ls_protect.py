@@ -68,17 +68,29 @@ def expect_placed(bench, upset, what):
 # Upsets with a rollback
 # -----------------------------------------------------------------------------
 
-async def parity_rollback(dut, ops, path, valid, select=None, options=None, bits=low_bit):
-    bench = await start_bench(dut, ops=ops, core_options=WIDE, **(options or {}))
-    await bench.until(bench.running, 400, "restart")
-    bench.expect_parity = True
-    upset = Upset(bench, path, valid, bits, select, after=bench.cycle)
-    await finish(bench)
-    if expect_placed(bench, upset, path):
-        if len(bench.rollbacks) != 1:
-            bench.error(f"{path}: {len(bench.rollbacks)} rollbacks after one upset")
-        await report(bench)
-    check_run(bench, ops)
+def bit_at(position):
+    """bits() for one entry bit, counted from the top when negative."""
+    def bits(bench, raw, width):
+        return [position % width]
+    return bits
+
+
+async def parity_rollback(dut, ops, path, valid, select=None, options=None,
+                          positions=(0, -1, 17)):
+    """One run per flipped bit position of an occupied entry, each rolled back."""
+    for position in positions:
+        bench = await start_bench(dut, ops=ops, core_options=WIDE, **(options or {}))
+        await bench.until(bench.running, 400, "restart")
+        bench.expect_parity = True
+        upset = Upset(bench, path, valid, bit_at(position), select, after=bench.cycle)
+        await finish(bench)
+        if expect_placed(bench, upset, path):
+            if len(bench.rollbacks) != 1:
+                bench.error(f"{path} bit {upset.placed_bits}: {len(bench.rollbacks)} rollbacks "
+                            f"after one upset")
+            await report(bench)
+        bench.stop()
+        check_run(bench, ops)
 
 
 @cocotb.test()

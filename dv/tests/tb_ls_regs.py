@@ -185,6 +185,49 @@ async def test_window_decode(dut):
     bench.check()
 
 
+@cocotb.test()
+async def test_window_decode_random(dut):
+    """Reads classified by four random windows, seen by when they reach the system."""
+    import random
+    generator = random.Random(0x3D)
+    config = config_from_env()
+    windows = []
+    for index in range(config.mem_windows):
+        size = 4 << generator.randrange(2, 10)
+        base = DATA_BASE + size * generator.randrange(0x1000 // size)
+        windows.append((base, ~(size - 1) & 0xFFFFFFFC))
+    addrs = [DATA_BASE + 4 * generator.randrange(0x400) for _ in range(24)]
+    ops = straight_line(4) + [read(addr, 8 + number % 8, gap=8)
+                              for number, addr in enumerate(addrs)] + straight_line(4)
+    bench = await start_bench(dut, ops=ops, windows=False)
+    for index, (base, mask) in enumerate(windows):
+        enable = 1 if index != 2 else 0
+        await bench.write_checked(cm.MEM_MASK + 8 * index, mask)
+        await bench.write_checked(cm.MEM_BASE + 8 * index, base | enable)
+    bench.system.windows = [window for index, window in enumerate(windows) if index != 2]
+    await bench.until(bench.done, 4000, "script end")
+    await bench.cycles(8)
+    takes = [cycle for cycle, out in bench.lead_requests]
+    shown = [cycle for cycle, request in bench.sys_presented["data"]]
+    kinds = []
+    for number, addr in enumerate(addrs):
+        memory = bench.model.is_memory(addr)
+        kinds.append(memory)
+        delay = shown[number] - takes[number]
+        if memory and delay != 1:
+            bench.error(f"read 0x{addr:08x} in a window issued {delay} cycles after it was taken")
+        if not memory and delay <= bench.config.skew:
+            bench.error(f"read 0x{addr:08x} outside the windows issued {delay} cycles after it "
+                        f"was taken")
+    cocotb.log.info(f"{sum(kinds)} of {len(kinds)} reads inside a window")
+    if not 0 < sum(kinds) < len(kinds):
+        bench.error("the addresses did not fall both inside and outside the windows")
+    expected = reference(bench, ops)
+    if bench.sys_events != expected.events:
+        bench.error("system events differ from the fault-free run")
+    bench.check()
+
+
 # -----------------------------------------------------------------------------
 # Interrupt rule and CAUSE
 # -----------------------------------------------------------------------------
