@@ -284,7 +284,6 @@ class Bench:
         self.known_issues = []
         self.known_seen = []
         self.track_order = True
-        self.check_checkpoint = True
         self.handles = self._handles()
 
     # -------------------------------------------------------------------------
@@ -817,8 +816,6 @@ class Bench:
     def _check_restore(self, rollback):
         """Restored state and restart PC against the model's checkpoint."""
         self.staged = []
-        if not self.check_checkpoint:
-            return
         expected = self.model.shadow
         wrong = [(index, value, expected[index]) for index, value in rollback.restored.items()
                  if value != expected[index]]

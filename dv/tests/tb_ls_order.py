@@ -54,11 +54,6 @@ def accepted(bench, addr, write_flag=None):
                                             or bool(request["write"]) == write_flag)]
 
 
-def last_beat_cycles(bench, core="lead"):
-    beats = bench.lead_beats if core == "lead" else bench.trail_beats
-    return [cycle for cycle, out in beats if out.retire_last]
-
-
 # -----------------------------------------------------------------------------
 # Ordering rules
 # -----------------------------------------------------------------------------
