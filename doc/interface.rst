@@ -1116,6 +1116,17 @@ a lead core that changes a waiting fetch request (which the contract below
 forbids) changes it on the system bus too. Fetches have no side effects, and
 the comparison flags such a core.
 
+The fetch port keeps a copy of every fetch it presents that the system does
+not take in that cycle. When the core's request goes away while the system
+still waits (a hold or a flush), the copy is presented from the next cycle
+until it is taken, and its response is dropped. The data port presents a
+request from its own registers, and a request it has presented stays until it
+is accepted, also when its stored value fails the parity check afterwards and
+also in the FATAL step. Only the first presentation is gated by the check. An
+upset of a presented request therefore changes the payload on the bus, which
+the system sees once, and the checker rolls back or stops as the protection
+table states.
+
 Core Contract
 ~~~~~~~~~~~~~
 
@@ -1180,8 +1191,17 @@ AUX     3         [AUX_OUT_W-1:0] aux outputs
 ======= ========= ===============================================================
 
 Comparison is active in the RUN step only. A difference in an output that the
-lead core presents in cycle t is flagged at most SKEW + 2 cycles later. From
-the cycle it is flagged, no compare result counts as equal.
+lead core presents in cycle t is flagged in cycle t + SKEW + 1, one cycle
+after the trail core presents its copy, within the budget of SKEW + 2. Every
+compare result takes effect in the cycle after the trail core presents the
+output. From the cycle a flag is raised, no compare result counts as equal, so
+a beat that compares equal in the same cycle as a difference in another group
+is not counted.
+
+The agreement check of the two comparators of a group runs in every cycle out
+of reset, not only in RUN. The compared retire beat is passed to the data port
+and the checkpoint through a register with parity. A parity error there drops
+the beat and rolls back like any parity error (MISMATCH_GROUP zero).
 
 Each group has two comparators, built as separate instances so that synthesis
 cannot merge them. The second compares inverted data. Outside the self-test
@@ -1240,10 +1260,24 @@ data port was built (see the protocol models below).
    is fatal (DEVICE_READ), not a rollback.
 
 Instruction fetches go to the system in the same cycle, with no added latency,
-up to MAX_OUTSTANDING outstanding. After a flush the fetch port waits for every
-outstanding fetch response and drops it. Memory reads take at least one cycle
-more than on a direct connection (the request stage). A read whose response
-has posted answers owed ahead of it takes one cycle more for each.
+up to MAX_OUTSTANDING outstanding. The limit uses the registered count, so a
+response frees its slot in the next cycle. Responses arriving between the flag
+and the flush are still delivered to the lead core. A response arriving in the
+flush cycle or later is dropped, and after a flush the fetch port waits for
+every outstanding fetch response.
+
+Memory reads take one cycle more than on a direct connection (the request
+stage). A read whose data arrives while answers are still owed ahead of it
+(posted writes or older reads) takes one cycle more for each. A read that
+waits because the queue head takes the system bus first takes the cycles it
+waits on top.
+
+Nothing leaves the request stage, and nothing is issued to the system data
+bus, while flush is high (the FLUSH step, START and FATAL). Committed writes
+go out from the first DRAIN cycle. Requests are numbered from the last flush,
+and the stage stops taking requests when the requests taken and not yet
+matched by a compared last beat reach a limit above anything a core within the
+contract can reach.
 
 Data Port Protocol Models
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1363,10 +1397,15 @@ this specification.
    that is not accepted is held until it is. Otherwise the queue head is
    presented before a memory read from the request stage, because every queue
    entry is older than every stage entry.
-#. A request is issued only while fewer than MAX_OUTSTANDING requests await a
-   response, counting a response in the same cycle as free. With this limit
-   the read-response buffer of MAX_OUTSTANDING entries never overflows, so it
-   needs no separate credit.
+#. A write is issued only while fewer than MAX_OUTSTANDING requests await a
+   response, counting a response in the same cycle as free. A read is issued
+   only while the requests awaiting a response and the read data held in the
+   read-response buffer are together fewer than MAX_OUTSTANDING, counting a
+   response and a buffer delivery in the same cycle as free. The models ran
+   with MAX_OUTSTANDING = 2 and the first limit alone. At MAX_OUTSTANDING = 4
+   the data port's own testbench overflowed the buffer with it (a read
+   answered after 12 cycles, seven posted writes, then ten reads answered in
+   one cycle each), so the buffer is part of the read credit.
 #. A memory read that must wait (same-word write or any device read queued)
    waits at the head of the request stage and holds back younger requests.
 #. A retire compare that commits a write also advances the checkpoint in the
@@ -1470,16 +1509,42 @@ checker.
 
 A rollback takes at most NSTATE + MAX_BEATS + SKEW + 16 cycles from the
 later of the flag and the last outstanding system response to the lead
-core's restart.
+core's restart. With nothing outstanding and no staged beat, the flag in cycle
+F is followed by FLUSH in F + 1, DRAIN in F + 2 and RESTORE from F + 3, and
+the lead core restarts in F + NSTATE + 5. RESTART lasts SKEW + 1 cycles, with
+the lead restart in the first and the trail restart in the last, and RUN
+follows. The request readies stay low until the trail restart cycle, that
+cycle included. After reset, START lasts NSTATE + 1 cycles.
+
+DRAIN ends in the first of its cycles (the first included) in which the fetch
+port, the data port and the checkpoint are idle. If none of the first
+BUS_TIMEOUT DRAIN cycles is idle, the checker goes FATAL (TIMEOUT), so
+STATUS.STEP shows DRAIN for exactly BUS_TIMEOUT cycles. A BUS_TIMEOUT of zero
+acts as one.
+
+Restore reads return two cycles after they are issued. A word with a double
+error is not written to the cores. The checkpoint PC is checked when it is
+taken for a restart, at the end of START and of RESTORE. The shadow state is
+not scrubbed, so a corrected error stays and is counted again at the next
+restore unless the entry was written meanwhile. Only beats that write a state
+entry are staged. CHECKPOINT_PC changes in the cycle the last beat compares
+equal, a few cycles before that instruction's writes reach the shadow state,
+and a restore always follows the last of them. A compared beat that finds the
+staging full with an incomplete instruction (a core breaking the MAX_BEATS
+rule) is fatal (CHECKPOINT).
 
 Each rollback is counted in COUNT_ROLLBACK and sets CAUSE.ROLLBACK. The retry
 policy counts consecutive rollbacks. At each flag in RUN, the count is first
 cleared if at least RETRY.WINDOW instructions compared equal since the last
 restart. If the count then equals RETRY.LIMIT, the fault is taken as
 permanent (fatal PERMANENT). Otherwise the count is incremented and the
-rollback proceeds. With a limit of L, the (L + 1)-th flag in a row within the
+rollback proceeds. The instructions since the last restart are counted up to
+65,535 and cleared when RESTART is entered. The count is compared as at least
+RETRY.LIMIT, so a count above a lowered limit is also permanent. With a limit of L, the (L + 1)-th flag in a row within the
 window is therefore fatal after exactly L rollbacks. With CTRL.ROLLBACK_EN
-clear, every flag is fatal (MISMATCH).
+clear, every flag is fatal (MISMATCH), unless the retry count already stands
+at the limit (a limit of zero, for example), when PERMANENT is recorded as the
+lower code.
 
 Fatal Causes
 ~~~~~~~~~~~~
@@ -1488,7 +1553,8 @@ In the FATAL step both cores are held in flush, nothing is issued on either
 system bus (a request already presented stays until accepted), ``fatal_o`` is
 high, ``irq_o`` is high and CAUSE.FATAL_CAUSE holds the cause. Only a reset
 leaves it. When several causes arise in one cycle, the lowest code is
-recorded.
+recorded. Fatal causes are taken in every step but FATAL, and FATAL is shown
+from the next cycle.
 
 ====== ============ ==============================================================
 Code   Cause        Condition
@@ -1532,9 +1598,14 @@ Checkpoint PC           Corrected and counted when read for the restart, a doubl
                         is fatal CHECKPOINT
 ======================= ==================================================================
 
-A parity error that rolls back sets CAUSE.PARITY and is handled as a flag. A
-parity error outside RUN sets CAUSE.PARITY and does not start a second
-rollback.
+A parity error that rolls back sets CAUSE.PARITY and raises the flag in the
+next cycle if that cycle is still RUN. A parity error seen in the flag cycle
+or in any other step sets CAUSE.PARITY and starts no rollback. Each failing
+store reports one error, not one per cycle. A write whose last beat compares
+equal in the cycle its entry fails the check, or later, is fatal (QUEUE),
+because its instruction is already inside the checkpoint. An upset of the
+held fetch changes the address presented on the system fetch bus, because the
+held copy is the only copy, and the fetch has no side effect.
 
 Every occupied queue entry is checked in every cycle, not only when it is
 issued. A check at issue alone would find an upset of an uncommitted write
@@ -1560,8 +1631,13 @@ comparator of that group checks the real outputs alone. The forced comparator
 must flag the difference. The test walks the valid bit and every payload bit
 of both comparators of every group, one bit per RUN cycle, which takes
 2 x (33 + 70 + 74 + AUX_OUT_W) RUN cycles, and pauses outside RUN. A bit that
-is not flagged is fatal (SELFTEST). Forced differences never raise a flag. At
-the end SELFTEST.STATE reads PASS.
+is not flagged is fatal (SELFTEST), SELFTEST.STATE reads FAIL and the walk
+stops. Forced differences never raise a flag. At the end SELFTEST.STATE reads
+PASS. The walk takes the groups in code order, comparator a before the
+inverting comparator b, and the payload bits from bit 0 up with the valid bit
+last. The forced comparator compares the trail value, with its valid set,
+against the same value with the tested bit flipped. A START in PASS or FAIL
+restarts the walk.
 
 A write to INJECT with ARM set arms a one-shot fault. It flips payload bit BIT
 of group GROUP of core CORE at the checker input, at that core's next valid
@@ -1571,7 +1647,16 @@ retire group during one beat and for the aux group during one cycle. The flip
 is applied before the value reaches the request stage, the queue, the system
 buses and the comparators, so a flip of the lead core's output is seen as a
 real fault would be, and the rollback must contain it. INJECT.ARM reads 1
-until the flip has been applied.
+until the flip has been applied, and while a request flip is under way.
+
+A flip starts only at the first valid cycle of a request (never in the middle
+of a waiting request) and only on a beat presented in a cycle whose previous
+cycle had no flag. A beat presented in the flag cycle itself can still take
+it, while beats from the cycle after the flag until the first RUN cycle never
+do, and the selection stays armed through the rollback. A write of INJECT
+with ARM clear stores CORE, GROUP and BIT for read-back and cancels an armed
+flip that has not started. A request flip under way is kept until the request
+is taken, and a new INJECT written meanwhile waits for that.
 
 Lockstep Registers
 ------------------
@@ -1579,8 +1664,11 @@ Lockstep Registers
 The register file is reached over APB4 with zero wait states. A write with
 PSTRB other than 0xF, a write to a read-only register, a write to a locked
 field and an access to an unmapped address complete with PSLVERR and change
-nothing. Reads have no side effects. The map is listed below (L marks fields
-locked by LOCK).
+nothing. An address with bits [1:0] not zero is unmapped, and so is an access
+phase without a setup phase before it. Reserved bits read as zero and writes
+to them are ignored. PREADY is low in reset and high from the first clock
+edge after reset. Reads have no side effects. The map is listed below (L
+marks fields locked by LOCK).
 
 ====== ================ ====== ============ ===================================================
 Offset Register         Access Reset        Fields
@@ -1625,7 +1713,11 @@ while a bit of CAUSE[6:0] is set whose CTRL.IRQ_EN bit is set. A write of
 INJECT whose BIT lies beyond the payload of its group, or a write of GROUP 3
 with BIT at or above AUX_OUT_W, completes with PSLVERR and arms nothing.
 SELFTEST.STATE codes are 0 IDLE, 1 RUNNING, 2 PASS and 3 FAIL. MISMATCH_GROUP
-is zero for a flag raised by a parity error.
+is zero for a flag raised by a parity error. MISMATCH_PC and MISMATCH_GROUP
+are captured at every flag in RUN, also at a flag that ends FATAL.
+COUNT_CORRECTED can advance by two in one cycle (the last restored word and
+the checkpoint PC), and CAUSE.CORRECTED then sees one event. After a double
+error in the checkpoint PC, CHECKPOINT_PC reads the uncorrected data bits.
 
 Lockstep Reset
 --------------
@@ -1637,8 +1729,10 @@ checker is in START, flush stays high, the shadow state is loaded with
 STATE_RESET, and then the lead core restarts at ``boot_addr_i`` and the trail
 core SKEW cycles later. The cores must be reset with the checker. A reset in
 mid-traffic drops everything queued, including committed writes, and a
-request presented on a system bus is withdrawn. The reset is asserted
-asynchronously and must be released synchronously to ``clk_i``.
+request presented on a system bus is withdrawn. The system buses must be reset
+with the checker, because a response owed at the reset is not expected after
+it. The reset is asserted asynchronously and must be released synchronously
+to ``clk_i``.
 
 Requests Meeting on One Resource
 --------------------------------
