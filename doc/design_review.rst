@@ -269,4 +269,10 @@ M2 A device read waits for the system's ready      High     A device read counts
 M3 A fault hits the store that follows a released  Medium   Every flag in the DEVICE_READ span is        test_device_read_in_flight, ls_message
    device read before the read's beat compared.             fatal, whichever instruction it concerns
    A rollback would repeat the device read
+M4 The models' read limit (fewer than              High     A read is issued only while the requests     test_reads_behind_posted_answers (data port
+   MAX_OUTSTANDING requests awaiting a response)            awaiting a response and the read data held   unit testbench),
+   holds at MAX_OUTSTANDING = 2 only. At 4, a               in the buffer are together fewer than        test_answers_back_to_back_with_posted_write
+   read answered late, seven posted writes and              MAX_OUTSTANDING (datasheet, rule 6 of the
+   ten quick reads overflow the read-response               rules fixed by the models)
+   buffer, found by the data port testbench
 == =============================================== ======== ============================================ ==============================================
