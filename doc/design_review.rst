@@ -251,8 +251,10 @@ Lockstep Protocol Models
 The data port's ordering and replay rules were model-checked in Murphi before
 its RTL was written (datasheet section "Data Port Protocol Models"). No
 counterexample was found against the rules as finally stated. The first
-versions of the pipeline model failed on the cases below, which became rules
-of the datasheet, and each is replayed by a top-level test.
+versions of the pipeline model failed on the cases M1 to M3 below, which
+became rules of the datasheet and are replayed by top-level tests. The data
+port's own testbench then found case M4, which the models were too small to
+show.
 
 == =============================================== ======== ============================================ ==============================================
 #  Failing case                                    Severity Fix                                          Test or run
