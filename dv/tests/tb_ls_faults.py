@@ -4,6 +4,7 @@
 
 import os
 import random
+from collections import Counter
 
 import cocotb
 
@@ -13,6 +14,8 @@ from model.lockstep import core, progen
 
 CAMPAIGN_SEEDS = [int(seed, 0) for seed in os.environ.get(
     "TKS_LS_FAULT_SEEDS", ",".join(hex(0xF1 + number) for number in range(16))).split(",")]
+LONG_SEEDS = [int(seed, 0) for seed in os.environ.get(
+    "TKS_LS_LONG_SEEDS", "0x10A,0x10B,0x10C,0x10D,0x10E,0x10F").split(",")]
 # Runs per group and core in the flip and INJECT tests
 REPEATS = 2
 BLOCKS = 16
@@ -137,6 +140,7 @@ async def test_inject_register(dut):
 @cocotb.test()
 async def test_random_campaign(dut):
     """Random mix of testbench and INJECT flips, several per run."""
+    outcomes = Counter()
     for seed in CAMPAIGN_SEEDS:
         draw = random.Random(seed)
         # Up to four faults in a row stay below the retry limit
@@ -161,7 +165,45 @@ async def test_random_campaign(dut):
             await env.run_cycles(draw.randrange(1, span // 2))
             group = draw.choice(GROUPS)
             await env.arm_inject(draw.choice(CORES), group, env.random_bit(group, draw))
-        await expect_recovery(env, f"campaign seed 0x{seed:x}")
+        result = await expect_recovery(env, f"campaign seed 0x{seed:x}")
+        outcomes[result.outcome] += 1
+    check_outcomes(dut, outcomes)
+
+
+def check_outcomes(dut, outcomes):
+    """Most runs of a campaign must end in recovery, not in a fatal DEVICE_READ stop."""
+    dut._log.info("outcomes: %s", dict(outcomes))
+    assert outcomes["recovered"] * 2 >= sum(outcomes.values()), \
+        f"too few runs recovered: {dict(outcomes)}"
+
+
+@cocotb.test()
+async def test_long_campaign(dut):
+    """Long programs with many faults, by the testbench and by INJECT, under heavy bus load."""
+    outcomes = Counter()
+    for seed in LONG_SEEDS:
+        draw = random.Random(seed)
+        program = progen.random_program(seed, nstate_of(dut), blocks=90, irq_width=len(dut.irq_i),
+                                        aux_width=len(dut.aux_i), weights={"aux": 0},
+                                        device_reads=0.15)
+        heavy = BusConfig(draw.choice((0.5, 0.3)), (1, draw.choice((4, 10))))
+        env = await started(dut, program, seed, retry=0x00100010, fetch_bus=heavy,
+                            data_bus=BusConfig(draw.choice((0.6, 0.3)), (1, 8)))
+        span = max(3 * instruction_count(env), 100)
+        faults = draw.randint(6, 10)
+        for cycle in sorted(draw.sample(range(env.cycle + 10, env.cycle + span), faults)):
+            group = draw.choice(GROUPS)
+            core_number = draw.choice(CORES)
+            if draw.random() < 0.3:
+                await env.run(until=lambda env, cycle=cycle: env.cycle >= cycle or env.halted)
+                if env.halted or env.fatal_seen:
+                    break
+                await env.arm_inject(core_number, group, env.random_bit(group, draw))
+            else:
+                env.flip(core_number, group, env.random_bit(group, draw), cycle=cycle)
+        result = await expect_recovery(env, f"long campaign seed 0x{seed:x}")
+        outcomes[result.outcome] += 1
+    check_outcomes(dut, outcomes)
 
 
 # -----------------------------------------------------------------------------

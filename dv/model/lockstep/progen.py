@@ -140,8 +140,10 @@ class Generator:
         "store_error": 0, "illegal": 1,
     }
 
-    def __init__(self, seed, nstate=64, irq_width=16, aux_width=8, blocks=40, weights=None):
+    def __init__(self, seed, nstate=64, irq_width=16, aux_width=8, blocks=40, weights=None,
+                 device_reads=0.65):
         self.seed = seed
+        self.device_reads = device_reads
         self.draw = random.Random(seed)
         self.nstate = nstate
         self.irq_width = irq_width
@@ -219,7 +221,7 @@ class Generator:
         for _ in range(self.draw.randint(1, 4)):
             kind = self.draw.random()
             rd = self.reg()[0]
-            if kind < 0.35:
+            if kind >= self.device_reads:
                 target = self.draw.choice((core.DEV_SCRATCH + 4 * self.draw.randrange(8),
                                            core.DEV_FIFO, core.DEV_COUNTER, core.DEV_LOG,
                                            core.DEV_LFSR))
@@ -340,5 +342,8 @@ class Generator:
         return program
 
 
-def random_program(seed, nstate=64, blocks=40, irq_width=16, aux_width=8, weights=None):
-    return Generator(seed, nstate, irq_width, aux_width, blocks, weights).program()
+def random_program(seed, nstate=64, blocks=40, irq_width=16, aux_width=8, weights=None,
+                   device_reads=0.65):
+    """Random program; device_reads is the share of reads among the device accesses."""
+    return Generator(seed, nstate, irq_width, aux_width, blocks, weights,
+                     device_reads).program()
