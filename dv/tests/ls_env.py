@@ -121,8 +121,9 @@ class Flip:
 
     A one-shot flip of a fetch or data payload bit lasts the whole request, from
     its first valid cycle until it is taken, as INJECT does, so the request
-    still meets the bus protocol. A retire flip lasts one beat and an aux flip
-    one cycle. applied lists the cycles it was applied in.
+    still meets the bus protocol. It waits for the next request to start. A
+    retire flip lasts one beat and an aux flip one cycle. applied lists the
+    cycles it was applied in.
     """
 
     core: int
@@ -150,7 +151,10 @@ class Segment:
 
 @dataclass
 class RunResult:
-    """What one run produced, for the oracle and for the tests."""
+    """What one run produced, for the oracle and for the tests.
+
+    outcome is left to the test that judges the run (for example "recovered").
+    """
 
     events: list
     event_cycles: list
@@ -161,6 +165,7 @@ class RunResult:
     rollbacks: int
     steps: list
     stats: Counter
+    outcome: str = ""
 
 
 # -----------------------------------------------------------------------------
