@@ -16,6 +16,8 @@ SEEDS = [int(seed, 0) for seed in
          os.environ.get("TKS_LS_SEEDS", "0xA11CE,0xB0B,0xC0FFEE,0xD1CE,0xE66,0xF00D,0x1EAF,"
                         "0x2B1D").split(",")]
 BLOCKS = int(os.environ.get("TKS_LS_BLOCKS", "60"))
+# Reads and writes of an unmapped address, answered with an error by the system
+ERROR_WEIGHTS = {"load_error": 1, "store_error": 1}
 
 
 def random_buses(seed):
@@ -59,11 +61,29 @@ async def test_random_programs(dut):
     nstate = 1 << len(dut.lead_retire_index_i)
     for seed in SEEDS:
         program = progen.random_program(seed, nstate, blocks=BLOCKS,
-                                        irq_width=len(dut.irq_i), aux_width=len(dut.aux_i))
+                                        irq_width=len(dut.irq_i), aux_width=len(dut.aux_i),
+                                        weights=ERROR_WEIGHTS)
         fetch_bus, data_bus = random_buses(seed)
         env, result = await run_oracle(dut, program, seed=seed, fetch_bus=fetch_bus,
                                        data_bus=data_bus)
         assert result.rollbacks == 0, f"seed 0x{seed:x}: rollback in a fault-free run"
+        await check_bus_errors(env, result)
+
+
+async def check_bus_errors(env, result):
+    """A write that the system answered with an error is in CAUSE.BUS_ERROR and BUS_ERR_ADDR."""
+    failed = [event for event in result.events if event[0] == "write"
+              and not env.system.has_memory(event[1])
+              and not core.DEVICE_BASE <= event[1] < core.DEVICE_BASE + core.DEVICE_SIZE]
+    cause = await env.read("CAUSE")
+    if not failed:
+        assert not cause >> 7 & 1, "CAUSE.BUS_ERROR set without a failed write"
+        return
+    assert cause >> 7 & 1, "CAUSE.BUS_ERROR clear after a failed write"
+    address = await env.read("BUS_ERR_ADDR")
+    assert address == failed[-1][1], \
+        f"BUS_ERR_ADDR 0x{address:08x}, last failed write 0x{failed[-1][1]:08x}"
+    assert int(env.dut.irq_o.value), "irq_o low with CAUSE.BUS_ERROR set"
 
 
 @cocotb.test()

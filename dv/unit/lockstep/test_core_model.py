@@ -119,6 +119,18 @@ def test_random_program(seed, nstate):
     check_against(expected, result, "fast timing")
 
 
+@pytest.mark.parametrize("seed", SEEDS[:4])
+def test_random_program_with_bus_errors(seed):
+    weights = {"load_error": 2, "store_error": 2}
+    program = progen.random_program(seed, 64, weights=weights)
+    reset = progen.state_reset(64, seed)
+    expected = reference(program, 64, reset)
+    assert any(record.beats[0] and record.beats[0][0] == isa.CAUSE
+               and record.beats[0][1] == isa.CAUSE_LOAD_ERROR for record in expected.retired)
+    result = core.run_alone(program, 64, reset, Timing.from_seed(seed), seed=seed)
+    check_against(expected, result, "bus errors")
+
+
 @pytest.mark.parametrize("name", progen.case_names())
 @pytest.mark.parametrize("nstate", [32, 64])
 def test_directed_case(name, nstate):
