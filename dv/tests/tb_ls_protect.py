@@ -125,7 +125,7 @@ async def test_upset_read_buffer(dut):
 
 @cocotb.test()
 async def test_upset_queue_committed(dut):
-    """A committed write with a flipped bit is fatal QUEUE and never issued."""
+    """A committed write on the bus with a flipped bit is fatal QUEUE and stays until taken."""
     ops = pad(4) + [write(DATA_BASE + 4 * n, n) for n in range(6)] + pad(8)
     hold = {"on": False}
     bench = await start_bench(dut, ops=ops, core_options=WIDE,
@@ -133,16 +133,22 @@ async def test_upset_queue_committed(dut):
     await bench.until(bench.running, 400, "restart")
     hold["on"] = True
 
-    def committed(bench, sample, entry):
-        return occupancy(bench.dut, "u_dport.queue_committed") >> entry & 1
+    # The check gates only the first presentation, and an upset placed in that
+    # cycle takes the write off the bus before the system samples it. The upset
+    # therefore goes into the parity bit of the head once the system has seen
+    # it for a full cycle, and the write must stay on the bus until taken.
+    def committed_on_bus(bench, sample, entry):
+        presented = bench.sys_presented["data"]
+        return (entry == 0 and occupancy(bench.dut, "u_dport.queue_committed") & 1
+                and bench.pending_data is not None and bench.pending_data["write"]
+                and presented and presented[-1][0] < sample.cycle)
 
-    # The entry at the head may already be presented on the bus, which must then
-    # either keep a corrupted write or withdraw it
-    bench.known_issue(r"system data request .* withdrawn",
-                      "a presented committed write that fails its parity check")
+    def parity_bit(bench, raw, width):
+        return [width - 1]
+
     bench.expect_fatal = cm.QUEUE
-    upset = Upset(bench, "u_dport.queue_q[{i}]", "u_dport.queue_valid", low_bit, committed,
-                  after=bench.cycle)
+    upset = Upset(bench, "u_dport.queue_q[{i}]", "u_dport.queue_valid", parity_bit,
+                  committed_on_bus, after=bench.cycle)
     await bench.until(lambda: upset.cycle is not None, 400, "committed queue entry")
     hold["on"] = False
     await finish(bench)

@@ -562,7 +562,9 @@ class Bench:
     def advance(self):
         step = self.step
         nxt = step
-        if step == "START":
+        if self.fatal_queue and step != "FATAL":
+            nxt = "FATAL"
+        elif step == "START":
             if self.step_cycles >= 3:
                 nxt = "RESTART"
         elif step == "RUN":
@@ -883,9 +885,11 @@ async def test_bus_error_on_write(dut):
 # -----------------------------------------------------------------------------
 
 def flip(handle, bit):
-    """Deposit one flipped bit, applied right after the next clock edge."""
+    """Deposit one flipped bit, applied right after the next clock edge. A
+    negative bit counts from the top, so -1 is the parity bit of an entry."""
     def apply():
-        handle.value = int(handle.value) ^ (1 << bit)
+        place = bit % len(handle)
+        handle.value = int(handle.value) ^ (1 << place)
     return apply
 
 
@@ -977,6 +981,28 @@ async def test_upset_in_queue_committed(dut):
     bench.ready_rate = 1.0
     await bench.run(20)
     assert victim.presented is None, "failing committed write issued"
+    assert not bench.errors, bench.errors[0]
+
+
+@cocotb.test()
+async def test_upset_in_presented_write(dut):
+    """A committed write waiting on the bus keeps it after an upset and in FATAL."""
+    bench = upset_bench(dut, 25)
+    await bench.start()
+    bench.upsets_expected = True
+    bench.ready_rate = 0.0
+    bench.reset_after_fatal = 1000
+    bench.script.append((1, MEMORY_WORDS[0], 0xF, 0x1234_5678))
+    presented = await wait_for(bench, lambda: bench.presented is not None)
+    assert presented, "write never presented"
+    victim = bench.presented
+    bench.deposits.append(flip(dut.u_dport.queue_q[0], -1))
+    assert await expect_pulse(bench, "fatal_queue"), "no fatal_queue pulse"
+    await bench.run(10)
+    assert bench.step == "FATAL" and bench.presented is victim, "presented write withdrawn"
+    bench.ready_rate = 1.0
+    await bench.run(10)
+    assert victim.accepted is not None, "presented write never accepted"
     assert not bench.errors, bench.errors[0]
 
 
