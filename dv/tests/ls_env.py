@@ -206,6 +206,10 @@ class LockstepEnv:
     rollbacks       flushes seen after the first restart
     stats           Counter of coverage events (see the names in the code)
     errors          protocol and model failures found so far (also raised at once)
+    flips           Flip records scheduled with flip()
+    hooks           callables hook(env, core, out) run on each core's outputs before they
+                    are driven; a hook returns replacement outputs or None
+    segment         Segment of the run since the last restart (device_read_in_flight)
     """
 
     # The environment that drives the DUT now
@@ -267,7 +271,6 @@ class LockstepEnv:
         self._outstanding = [0, 0]
         self._ready = [0, 0]
         self._irq_o = 0
-        self._quiet = 0
         self._open = [[False, False], [False, False]]
         self._restored = set()
         self._rolling = False

@@ -463,9 +463,7 @@ class Program:
     meta: dict = field(default_factory=dict)
 
 
-TOKEN = re.compile(r"\s*,\s*|\s+")
 MEMORY_OPERAND = re.compile(r"^(.*)\((\w+)\)$")
-SIZES = {"li": 2}
 
 
 def parse_register(text, nstate):
