@@ -86,6 +86,13 @@ module tks_ls_dport
   } entry_t;
 
   typedef struct packed {
+    logic             write;
+    logic [BeW-1:0]   be;
+    logic [DataW-1:0] wdata;
+    logic [AddrW-1:0] addr;
+  } payload_t;
+
+  typedef struct packed {
     logic             parity;
     logic             error;
     logic [DataW-1:0] data;
@@ -229,6 +236,9 @@ module tks_ls_dport
   logic    stage_read_ready;
   source_e source;
   entry_t  bus_entry;
+  logic    presented_bad;
+  payload_t bus_payload;
+  payload_t bus_spare_q;
   logic    accept;
   logic    queue_pop;
   logic    stage_read_pop;
@@ -272,12 +282,33 @@ module tks_ls_dport
     end
   end
 
-  assign bus_entry            = (source == SourceQueue) ? queue_q[0] : stage_q[0];
+  // The payload is copied at its first presentation. If the stored request
+  // fails its check while the system still waits, the copy stays on the bus,
+  // so an upset never changes a presented payload.
+  assign bus_entry = (source == SourceQueue) ? queue_q[0] : stage_q[0];
+  assign presented_bad = (source == SourceQueue) ? queue_bad[0] : stage_bad;
+
+  always_comb begin
+    bus_payload.write = bus_entry.write;
+    bus_payload.be    = bus_entry.be;
+    bus_payload.wdata = bus_entry.wdata;
+    bus_payload.addr  = bus_entry.addr;
+    if (present_q && presented_bad) begin
+      bus_payload = bus_spare_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (source != SourceNone && !present_q) begin
+      bus_spare_q <= bus_payload;
+    end
+  end
+
   assign sys_data_req_valid_o = source != SourceNone;
-  assign sys_data_req_addr_o  = bus_entry.addr;
-  assign sys_data_req_write_o = bus_entry.write;
-  assign sys_data_req_be_o    = bus_entry.be;
-  assign sys_data_req_wdata_o = bus_entry.wdata;
+  assign sys_data_req_addr_o  = bus_payload.addr;
+  assign sys_data_req_write_o = bus_payload.write;
+  assign sys_data_req_be_o    = bus_payload.be;
+  assign sys_data_req_wdata_o = bus_payload.wdata;
 
   assign accept               = sys_data_req_valid_o && sys_data_req_ready_i;
   assign queue_pop            = accept && source == SourceQueue;
@@ -439,9 +470,9 @@ module tks_ls_dport
   issued_t issued_head;
 
   always_comb begin
-    issued_in.write = bus_entry.write;
+    issued_in.write = bus_payload.write;
     issued_in.drop  = orphan_q || flush_i;
-    issued_in.addr  = bus_entry.addr;
+    issued_in.addr  = bus_payload.addr;
   end
 
   assign issued_head = issued_q[0];
@@ -649,15 +680,11 @@ module tks_ls_dport
                                                     fatal_device_read_o, bus_error_o})
 
   // Bus rules on the system side
-  logic presented_bad;
-  assign presented_bad = (source == SourceQueue) ? queue_bad[0] : stage_bad;
 
   `TKS_ASSERT(a_sys_never_withdrawn, clk_i, rst_ni,
               sys_data_req_valid_o && !sys_data_req_ready_i |=> sys_data_req_valid_o)
   `TKS_ASSERT(a_sys_payload_stable, clk_i, rst_ni,
-              sys_data_req_valid_o && !sys_data_req_ready_i |=> presented_bad || ($stable
-              (sys_data_req_addr_o) && $stable(sys_data_req_write_o) && $stable(sys_data_req_be_o)
-              && $stable(sys_data_req_wdata_o)))
+              sys_data_req_valid_o && !sys_data_req_ready_i |=> $stable(bus_payload))
   `TKS_ASSERT(a_sys_bound, clk_i, rst_ni, accept |-> bus_room)
   `TKS_ASSERT(a_sys_rsp_expected, clk_i, rst_ni, sys_data_rsp_valid_i |-> issued_count_q != '0)
 

@@ -57,6 +57,7 @@ module tks_ls_fetch
   logic                     pending_q;
   held_t                    held_q;
   logic                     held_valid;
+  logic  [       AddrW-1:0] held_spare_q;
   logic                     parity_reported_q;
   logic  [OutstandingW-1:0] outstanding_q;
 
@@ -69,8 +70,11 @@ module tks_ls_fetch
   assign held_active = held_valid || take_over;
   assign held_parity_bad = ^held_q;
 
+  // A spare of the address keeps the bus stable when the held copy fails
+  // its check while the system still waits
   assign sys_fetch_req_valid_o = pass || held_active;
-  assign sys_fetch_req_addr_o = held_active ? held_q.addr : lead_fetch_i.addr;
+  assign sys_fetch_req_addr_o = !held_active ? lead_fetch_i.addr
+                              : held_parity_bad ? held_spare_q : held_q.addr;
   assign lead_fetch_ready_o = open && sys_fetch_req_ready_i;
   assign sys_take = sys_fetch_req_valid_o && sys_fetch_req_ready_i;
 
@@ -79,6 +83,7 @@ module tks_ls_fetch
       pending_q         <= 1'b0;
       held_valid        <= 1'b0;
       held_q            <= '0;
+      held_spare_q      <= '0;
       parity_reported_q <= 1'b0;
     end else begin
       pending_q <= pass && !sys_fetch_req_ready_i;
@@ -88,12 +93,13 @@ module tks_ls_fetch
       if (pass && !sys_fetch_req_ready_i) begin
         held_q.parity <= ^lead_fetch_i.addr;
         held_q.addr   <= lead_fetch_i.addr;
+        held_spare_q  <= lead_fetch_i.addr;
       end
     end
   end
 
-  // The held copy is checked where it leaves, once per request. It is still
-  // presented when the check fails, because the system has already seen it.
+  // The held copy is checked where it leaves, once per request. The request
+  // stays on the bus when the check fails, because the system has seen it.
   assign parity_error_o = held_active && held_parity_bad && !parity_reported_q;
 
   // ==========================================================================
@@ -157,10 +163,9 @@ module tks_ls_fetch
   // Bus rules on the system side
   `TKS_ASSERT(a_sys_never_withdrawn, clk_i, rst_ni,
               sys_fetch_req_valid_o && !sys_fetch_req_ready_i |=> sys_fetch_req_valid_o)
-  `TKS_ASSERT(
-      a_sys_held_stable, clk_i, rst_ni,
-      sys_fetch_req_valid_o && !sys_fetch_req_ready_i |=> !held_active || held_parity_bad || $stable
-      (sys_fetch_req_addr_o))
+  `TKS_ASSERT(a_sys_held_stable, clk_i, rst_ni,
+              sys_fetch_req_valid_o && !sys_fetch_req_ready_i |=> !held_active || $stable
+              (sys_fetch_req_addr_o))
   `TKS_ASSERT(a_rsp_expected, clk_i, rst_ni, sys_fetch_rsp_valid_i |-> outstanding_q != '0)
   `TKS_ASSERT(a_no_overflow, clk_i, rst_ni,
               sys_take |-> outstanding_q != OutstandingW'(MAX_OUTSTANDING))
