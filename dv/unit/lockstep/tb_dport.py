@@ -986,7 +986,8 @@ async def test_upset_in_queue_committed(dut):
 
 @cocotb.test()
 async def test_upset_in_presented_write(dut):
-    """A committed write waiting on the bus keeps it after an upset and in FATAL."""
+    """A committed write waiting on the bus keeps it, with its payload unchanged,
+    after an upset of its stored copy and in FATAL."""
     bench = upset_bench(dut, 25)
     await bench.start()
     bench.upsets_expected = True
@@ -996,7 +997,7 @@ async def test_upset_in_presented_write(dut):
     presented = await wait_for(bench, lambda: bench.presented is not None)
     assert presented, "write never presented"
     victim = bench.presented
-    bench.deposits.append(flip(dut.u_dport.queue_q[0], -1))
+    bench.deposits.append(flip(dut.u_dport.queue_q[0], 3))
     assert await expect_pulse(bench, "fatal_queue"), "no fatal_queue pulse"
     await bench.run(10)
     assert bench.step == "FATAL" and bench.presented is victim, "presented write withdrawn"
