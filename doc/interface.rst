@@ -1554,7 +1554,11 @@ system bus (a request already presented stays until accepted), ``fatal_o`` is
 high, ``irq_o`` is high and CAUSE.FATAL_CAUSE holds the cause. Only a reset
 leaves it. When several causes arise in one cycle, the lowest code is
 recorded. Fatal causes are taken in every step but FATAL, and FATAL is shown
-from the next cycle.
+from the next cycle. A fatal cause in the first RESTART cycle at SKEW = 1 lets
+the trail restart reach the trail core in the first FATAL cycle, together with
+flush. Flush stays high in FATAL, so the core is flushed again in the next
+cycle whichever of the two it takes first, and its outputs never leave the
+checker.
 
 ====== ============ ==============================================================
 Code   Cause        Condition
