@@ -1122,10 +1122,11 @@ still waits (a hold or a flush), the copy is presented from the next cycle
 until it is taken, and its response is dropped. The data port presents a
 request from its own registers, and a request it has presented stays until it
 is accepted, also when its stored value fails the parity check afterwards and
-also in the FATAL step. Only the first presentation is gated by the check. An
-upset of a presented request therefore changes the payload on the bus, which
-the system sees once, and the checker rolls back or stops as the protection
-table states.
+also in the FATAL step. Only the first presentation is gated by the check. A
+copy of the payload taken at the first presentation keeps the request on the
+bus unchanged when the stored value fails its check later, and the checker
+rolls back or stops as the protection table states. The fetch port keeps the
+same kind of spare copy of its held request.
 
 Core Contract
 ~~~~~~~~~~~~~
@@ -1607,9 +1608,7 @@ next cycle if that cycle is still RUN. A parity error seen in the flag cycle
 or in any other step sets CAUSE.PARITY and starts no rollback. Each failing
 store reports one error, not one per cycle. A write whose last beat compares
 equal in the cycle its entry fails the check, or later, is fatal (QUEUE),
-because its instruction is already inside the checkpoint. An upset of the
-held fetch changes the address presented on the system fetch bus, because the
-held copy is the only copy, and the fetch has no side effect.
+because its instruction is already inside the checkpoint.
 
 Every occupied queue entry is checked in every cycle, not only when it is
 issued. A check at issue alone would find an upset of an uncommitted write

@@ -171,8 +171,6 @@ async def test_upset_held_fetch(dut):
     await bench.until(bench.running, 400, "restart")
     hold["from"], hold["to"] = bench.cycle + 2, bench.cycle + 60
     bench.flip_once(1, cm.AUX, 0, lambda cycle, out: cycle >= hold["from"] + 4)
-    bench.known_issue(r"system fetch request changed while waiting",
-                      "a held fetch keeps no second copy of its payload")
     upset = Upset(bench, "u_fetch.held_q", "u_fetch.held_valid", low_bit, entries=1,
                   after=bench.cycle)
     await finish(bench)
