@@ -85,6 +85,14 @@ script+="read_verilog $results/1_2_yosys.v; hierarchy -top $top;"
 script+=" tee -q -o $timing/stat.json stat -json -top $top"
 yosys -q -p "$script" > "$timing/stat.log" 2>&1 || fail "yosys stat failed, see $timing/stat.log"
 
+# The two comparators of every lockstep group must stay separate modules, so
+# that synthesis cannot merge them
+if [[ $block == lockstep ]]; then
+  kept=$(grep -c '^module \\tks_ls_comparator' "$results/1_2_yosys.v" || true)
+  ((kept == 8)) || fail "$kept comparator modules in the netlist, 8 expected"
+  echo "synth: the 8 comparators are separate modules in the netlist"
+fi
+
 # -----------------------------------------------------------------------------
 # Static timing
 # -----------------------------------------------------------------------------
