@@ -1,13 +1,20 @@
 # Tokoroa-SCU
 
-Tokoroa-SCU is a dual-channel elevator safety supervisor for a traction drive
-ASIC, written in SystemVerilog. This is release 1.0. Two sin/cos encoders are
-trimmed and converted to angles by two diverse atan2 channels, cross-checked
-and unwrapped into position and speed. A windowed watchdog with
-challenge-response tokens supervises the software, and the system and
-reference clocks measure each other. Any fault de-energizes the brake and
-safety-chain outputs at once, and stage two requests a system reset unless
-software recovers in time.
+Tokoroa-SCU is a repository of SystemVerilog safety blocks for the drive ASIC
+of a traction elevator, on ASAP7. It holds two blocks, each usable alone.
+
+- tks_scu, release 1.0, is a dual-channel elevator safety supervisor. Two
+  sin/cos encoders are trimmed and converted to angles by two diverse atan2
+  channels, cross-checked and unwrapped into position and speed. A windowed
+  watchdog with challenge-response tokens supervises the software, and the
+  system and reference clocks measure each other. Any fault de-energizes the
+  brake and safety-chain outputs at once, and stage two requests a system
+  reset unless software recovers in time.
+- tks_lockstep is a dual-core lockstep checker with rollback for the safety
+  microcontroller, described in its own section below.
+
+The sections up to Known Issues describe the supervisor, and the build and
+test flow common to both blocks.
 
 ## Block Diagram
 
@@ -255,3 +262,148 @@ the netlist. The whole target took 12 minutes.
 - The BC corner of the top run reads the macro timing models under the same
   library name as the WC ones, and it has not been checked that it uses the
   BC models.
+
+## Lockstep Checker
+
+tks_lockstep is a dual-core lockstep checker with rollback for the safety
+microcontroller. It is usable without the supervisor and shares only the
+primitives of rtl/common with it. The lead core talks to the system buses
+through the checker, and the trail core runs SKEW cycles behind on the same
+inputs. Every output of the trail core is compared with the lead core's output
+of SKEW cycles earlier. Writes and reads with side effects are held until both
+cores agree on them, and a difference rolls both cores back to a checkpoint
+kept in a SECDED-protected shadow state. Its datasheet is the "Lockstep
+Checker" part of doc/interface.rst.
+
+### Block Diagram
+
+```
+                              clk_i domain (333 MHz)
+  lead core ──► tks_ls_inject ──┬──► tks_ls_fetch ────────────────────────────► system fetch bus
+                                ├──► tks_ls_dport (stage, queue, commit,
+                                │     release, in-order responses) ──────────► system data bus
+                                └──► tks_ls_skew ──┐
+                                                   ▼
+  trail core ─► tks_ls_inject ─────────► tks_ls_compare (two comparators per group,
+                                          self-test) ──┬──► tks_ls_checkpoint
+                                                       │     (staging, shadow state, SECDED)
+  responses, irq_i, aux_i ──► lead core, and           ▼
+      through tks_ls_skew to the trail core       tks_ls_recovery ──► flush, restore, restart,
+                                                    (steps, retry,     fatal_o
+  APB4 ──► tks_ls_regs ◄────────────────────────    fatal causes)
+                │
+                └──► irq_o
+```
+
+### Features
+
+- Trail core SKEW cycles (1 to 4) behind the lead, with every lead input
+  delayed for it and every lead output delayed for the comparators.
+- Four compared groups (fetch request, data request, retire beat, aux
+  outputs), two comparators per group built as separate instances, one of
+  them on inverted data, with an agreement check and a walking self-test of
+  every compared bit while the cores run.
+- Data port with a two-entry request stage, memory windows, a queue of writes
+  and device reads released only after both cores agree, in-order responses
+  with posted writes and a read-response buffer.
+- Checkpoint of compared instructions in a shadow state of NSTATE x 39 bits,
+  restored with single-error correction, and a rollback sequence with a retry
+  policy, a drain time-out and eight fatal causes.
+- Parity on every register of the checker's own path to the system and the
+  cores, SECDED where it feeds the shadow state.
+- One-shot fault injection at the checker input, APB4 registers with a lock
+  bit, and a register header (sw/tks_lockstep_regs.h).
+
+### Parameters
+
+The parameters of tks_lockstep are listed below. The shipped builds are the
+default and the SKEW-NSTATE-QUEUE_DEPTH corners 1-32-4 and 4-64-12.
+
+| Parameter       | Default | Range       |
+|-----------------|---------|-------------|
+| SKEW            | 2       | 1 to 4      |
+| NSTATE          | 64      | 32, 64      |
+| QUEUE_DEPTH     | 12      | 4 to 16     |
+| MAX_BEATS       | 4       | 1 to 8      |
+| MEM_WINDOWS     | 4       | 1 to 8      |
+| MAX_OUTSTANDING | 4       | 1 to 8      |
+| IRQ_W           | 16      | 1 to 32     |
+| AUX_IN_W        | 8       | 1 to 32     |
+| AUX_OUT_W       | 8       | 1 to 32     |
+| STATE_RESET     | zeros   | NSTATE x 32 bits, equal to the cores' reset state |
+
+### Verification
+
+The testbench drives two Python models of a small core of the project's own
+(dv/model/lockstep: instruction set, golden executor, pipelined cycle model
+that follows the core contract, program generator) from the checker's core
+ports, with random backpressure and response delays on both system buses and
+nonzero STATE_RESET values. The oracle of every faulted run is the fault-free
+run of the same program: the writes and device reads on the system data bus
+are the same, in the same order, and the final architectural state of both
+cores is the same. A transaction-level model of the checker
+(dv/model/lockstep/checker_model.py) predicts the registers, rollbacks, fatal
+causes and counters. Both were written from the datasheet. The data port has a
+testbench of its own with a model of the ordering rules, and so does the
+compare unit.
+
+The top-level tests cover fault-free and constrained-random runs on every
+shipped build, transient flips in every group of either core by the testbench
+and by INJECT, the seven findings of the plan review (doc/design_review.rst),
+every ordering rule and every row of the datasheet's table of requests that
+meet, permanent faults, rollback disabled, faults during a device read, upsets
+deposited in every protected store, the self-test passing and failing on a
+stuck comparator bit, drain time-outs, a second fault in each recovery step,
+and resets alone, in mid-traffic, in each recovery step and with an access on
+every port in the first cycle after.
+
+### Measured Results
+
+The budgets below were measured by `make test` (dv/tests/tb_ls_budget.py,
+which prints each figure as a BUDGET line) on the three shipped builds. The
+rollback figure is the longest seen, from the flag to the lead core's restart
+with nothing outstanding.
+
+| Item                              | 1-32-4 | 2-64-12 | 4-64-12 | Target                          |
+|-----------------------------------|--------|---------|---------|---------------------------------|
+| Fetch latency added (cycles)      | 0      | 0       | 0       | 0                               |
+| Memory read latency added         | 1      | 1       | 1       | 1, plus one per posted answer owed ahead |
+| Fetch and data request stalls     | 0      | 0       | 0       | one of each per cycle           |
+| Back-to-back write stalls         | n/a    | 0       | 0       | none at SKEW 4, QUEUE_DEPTH 12  |
+| Detection (cycles)                | 2      | 3       | 5       | SKEW + 2 (3, 4, 6)              |
+| Rollback (cycles)                 | 38     | 70      | 71      | NSTATE + MAX_BEATS + SKEW + 16 (53, 86, 88) |
+
+The two Murphi models of the data port pass under `make model` (outside CI):
+the message-level model in 2,511 states (below 1 s) and the pipeline model in
+939,325 states (43 to 51 s on two threads). `make coverage BLOCK=lockstep`
+measured 100 % of the lockstep RTL lines (890) and branches (3,088) after the
+waivers in dv/coverage_waivers.txt, and 27 of the 28 cover points. `make
+mutants BLOCK=lockstep` killed 25 of the 30 mutants of dv/mutants/lockstep.tsv
+with their tests, 3 were proved equivalent and 2 are waived with their
+reasons. `make formal BLOCK=lockstep` proves the skew lines exact at SKEW 1
+and 4 and the recovery step order and rollback bound at NSTATE 32 and SKEW 1.
+
+`make synth BLOCK=lockstep` synthesizes the default build hierarchically to
+34,539 cells and 5,693 flops, against the plan's estimate of about 5,000 flops.
+Before placement the worst setup slack is +591 ps at the slow corner and
++908 ps at the fast one, and the worst hold slack is +67 ps and +31 ps. The
+eight comparators stay separate modules in the netlist. The block has not been
+laid out.
+
+### Known Issues
+
+- A memory read that waits while a committed write takes the system data bus
+  first adds 2 cycles beyond the answers owed ahead of it, against the read
+  latency target of 1. The queue head goes first by the ordering rules, so the
+  target does not hold in that case. The budget test lists it as a known issue.
+- The datasheet requires the system buses to be reset with the checker. A
+  system that still answers requests accepted before a reset of the checker
+  alone stops the simulation on the fetch port's response assertion. That
+  test runs only with TKS_LS_KNOWN_ISSUES=1.
+- The cover point of a read and a write of one address in one cycle of the
+  RAM wrapper is never hit, because the checkpoint reads the shadow state only
+  in RESTORE, when nothing writes it (asserted).
+- Two lockstep mutants are waived: one in a simulation-only collision check of
+  the RAM wrapper, one whose out-of-range index Verilator masks, so that no
+  simulation can see it.
+- The flop count (5,693) exceeds the plan's estimate of about 5,000.
