@@ -945,3 +945,30 @@ def reference(bench, ops):
     """Fault-free run of a script on a fresh system like the bench's."""
     system = System(windows=bench.system.windows)
     return run_script(ops, system, bench.config.nstate, bench.config.state_reset)
+
+
+def check_run(bench, ops, fatal=False):
+    """System events and final state against the fault-free run of the script.
+
+    A run that ends fatal must have put a prefix of the fault-free events on
+    the system data bus."""
+    expected = reference(bench, ops)
+    if fatal:
+        if bench.sys_events != expected.events[:len(bench.sys_events)]:
+            bench.error(f"system events {bench.sys_events} are not a prefix of "
+                        f"{expected.events}")
+    else:
+        if bench.sys_events != expected.events:
+            bench.error(f"system events {bench.sys_events}, fault-free {expected.events}")
+        for core in (bench.lead, bench.trail):
+            if core.arch != expected.state:
+                wrong = [index for index, (got, want) in enumerate(zip(core.arch, expected.state))
+                         if got != want]
+                bench.error(f"{core.name} final state differs in entries {wrong[:8]}")
+    bench.check()
+
+
+async def finish(bench, limit=6000):
+    """Run until the script ends or the checker stops, then 20 cycles more."""
+    await bench.until(lambda: bench.done() or bench.samples[-1].fatal, limit, "script end")
+    await bench.cycles(20)

@@ -44,6 +44,11 @@ def trap(values):
     return Op(None, list(values))
 
 
+def pad(count, index=24, base=0x700):
+    """ALU filler that writes entries index to index + 3 with values from base up."""
+    return [alu(index + number % 4, base + number) for number in range(count)]
+
+
 def script_pc(number):
     return (SCRIPT_BASE + 4 * number) & MASK32
 

@@ -6,8 +6,8 @@ import random
 
 import cocotb
 
-from ls_check_bench import budget_line, reference, start_bench
-from ls_check_script import alu, read, trap, write
+from ls_check_bench import budget_line, check_run, finish as finish_script, start_bench
+from ls_check_script import pad as script_pad, read, trap, write
 from model.lockstep import checker_model as cm
 from model.lockstep.core import DATA_BASE, DEVICE_BASE
 
@@ -16,22 +16,11 @@ SCRATCH = DEVICE_BASE
 
 
 def pad(count, index=24):
-    return [alu(index + number % 4, 0x900 + number) for number in range(count)]
-
-
-def check_run(bench, ops):
-    expected = reference(bench, ops)
-    if bench.sys_events != expected.events:
-        bench.error(f"system events differ from the fault-free run")
-    for core in (bench.lead, bench.trail):
-        if core.arch != expected.state:
-            bench.error(f"{core.name} final state differs from the fault-free run")
-    bench.check()
+    return script_pad(count, index, 0x900)
 
 
 async def finish(bench, limit=8000):
-    await bench.until(lambda: bench.done() or bench.samples[-1].fatal, limit, "script end")
-    await bench.cycles(20)
+    await finish_script(bench, limit)
 
 
 def limit_of(bench):

@@ -7,8 +7,8 @@ import os
 import cocotb
 from cocotb.handle import Force, Release
 
-from ls_check_bench import Bench, config_from_env, reference, start_bench
-from ls_check_script import ScriptCore, alu
+from ls_check_bench import Bench, check_run, config_from_env, finish as finish_script, start_bench
+from ls_check_script import pad as script_pad, ScriptCore
 from ls_check_upset import Upset, handle
 from model.lockstep import checker_model as cm
 
@@ -23,27 +23,11 @@ FORCEABLE = os.environ.get("TKS_LS_FORCEABLE") == "1"
 
 
 def pad(count, index=24):
-    return [alu(index + number % 4, 0x700 + number) for number in range(count)]
-
-
-def check_run(bench, ops, fatal=False):
-    expected = reference(bench, ops)
-    if fatal:
-        if bench.sys_events != expected.events[:len(bench.sys_events)]:
-            bench.error(f"system events {bench.sys_events} are not a prefix of "
-                        f"{expected.events}")
-    else:
-        if bench.sys_events != expected.events:
-            bench.error(f"system events {bench.sys_events}, fault-free {expected.events}")
-        for core in (bench.lead, bench.trail):
-            if core.arch != expected.state:
-                bench.error(f"{core.name} final state differs from the fault-free run")
-    bench.check()
+    return script_pad(count, index, 0x700)
 
 
 async def finish(bench, limit=4000):
-    await bench.until(lambda: bench.done() or bench.samples[-1].fatal, limit, "script end")
-    await bench.cycles(20)
+    await finish_script(bench, limit)
 
 
 async def report(bench, addrs=REPORT):

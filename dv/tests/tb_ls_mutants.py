@@ -5,7 +5,7 @@
 import cocotb
 
 from ls_check_bench import reference, start_bench
-from ls_check_script import alu, read, write
+from ls_check_script import pad as script_pad, read, write
 from model.lockstep import checker_model as cm
 from model.lockstep.core import DATA_BASE
 
@@ -15,7 +15,7 @@ FLIP_BIT = 33   # write data bit 1
 
 
 def pad(count, index=24):
-    return [alu(index + number % 4, 0x700 + number) for number in range(count)]
+    return script_pad(count, index, 0x700)
 
 
 def check_state(bench, ops):

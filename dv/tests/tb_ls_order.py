@@ -6,8 +6,8 @@ import random
 
 import cocotb
 
-from ls_check_bench import config_from_env, reference, start_bench
-from ls_check_script import alu, read, write
+from ls_check_bench import check_run, config_from_env, finish as finish_script, start_bench
+from ls_check_script import pad as script_pad, read, write
 from model.lockstep import checker_model as cm
 from model.lockstep.core import DATA_BASE, DEVICE_BASE
 
@@ -17,30 +17,11 @@ WIDE = {"fetch_depth": 8, "data_depth": 4, "rob_depth": 12}
 
 
 def pad(count, index=24):
-    return [alu(index + number % 4, 0x300 + number) for number in range(count)]
-
-
-def check_run(bench, ops, fatal=False):
-    """System events and final state against the fault-free run of the script."""
-    expected = reference(bench, ops)
-    if fatal:
-        if bench.sys_events != expected.events[:len(bench.sys_events)]:
-            bench.error(f"system events {bench.sys_events} are not a prefix of "
-                        f"{expected.events}")
-    else:
-        if bench.sys_events != expected.events:
-            bench.error(f"system events {bench.sys_events}, fault-free {expected.events}")
-        for core in (bench.lead, bench.trail):
-            if core.arch != expected.state:
-                wrong = [index for index, (got, want) in enumerate(zip(core.arch, expected.state))
-                         if got != want]
-                bench.error(f"{core.name} final state differs in entries {wrong[:8]}")
-    bench.check()
+    return script_pad(count, index, 0x300)
 
 
 async def finish(bench, limit=6000):
-    await bench.until(lambda: bench.done() or bench.samples[-1].fatal, limit, "script end")
-    await bench.cycles(20)
+    await finish_script(bench, limit)
 
 
 def presented(bench, addr, write_flag=None):

@@ -7,8 +7,8 @@ import os
 import cocotb
 from cocotb.handle import Force, Release
 
-from ls_check_bench import reference, start_bench
-from ls_check_script import alu, read, trap, write
+from ls_check_bench import check_run, finish as finish_script, start_bench
+from ls_check_script import pad as script_pad, read, trap, write
 from ls_check_upset import (StuckDiff, Upset, code_data_bit, find_field, handle, low_bit,
                             occupancy)
 from model.lockstep import checker_model as cm
@@ -24,27 +24,11 @@ LIVE = (cm.CHECKPOINT_PC, cm.COUNT_INSTR)
 
 
 def pad(count, index=24):
-    return [alu(index + number % 4, 0x500 + number) for number in range(count)]
-
-
-def check_run(bench, ops, fatal=False):
-    expected = reference(bench, ops)
-    if fatal:
-        if bench.sys_events != expected.events[:len(bench.sys_events)]:
-            bench.error(f"system events {bench.sys_events} are not a prefix of "
-                        f"{expected.events}")
-    else:
-        if bench.sys_events != expected.events:
-            bench.error(f"system events {bench.sys_events}, fault-free {expected.events}")
-        for core in (bench.lead, bench.trail):
-            if core.arch != expected.state:
-                bench.error(f"{core.name} final state differs from the fault-free run")
-    bench.check()
+    return script_pad(count, index, 0x500)
 
 
 async def finish(bench, limit=6000):
-    await bench.until(lambda: bench.done() or bench.samples[-1].fatal, limit, "script end")
-    await bench.cycles(20)
+    await finish_script(bench, limit)
 
 
 async def report(bench, addrs=REPORT):

@@ -8,7 +8,7 @@ import cocotb
 from cocotb.triggers import FallingEdge, Timer
 
 from ls_check_bench import PERIOD_PS, reference, start_bench, value_of
-from ls_check_script import alu, read, script_pc, write
+from ls_check_script import pad as script_pad, read, script_pc, write
 from model.lockstep import checker_model as cm
 from model.lockstep.core import DATA_BASE, DEVICE_BASE
 
@@ -21,7 +21,7 @@ REGISTERS = (cm.ID, cm.CTRL, cm.LOCK, cm.STATUS, cm.CAUSE, cm.RETRY, cm.BUS_TIME
 
 
 def pad(count, index=24):
-    return [alu(index + number % 4, 0x700 + number) for number in range(count)]
+    return script_pad(count, index, 0x700)
 
 
 def traffic():
