@@ -292,10 +292,10 @@ async def test_checkpoint_pc_after_reset(dut):
     bench.check()
 
 
-# Known issue, listed in the open questions of the datasheet: whether the system
-# may still answer requests it accepted before a reset of the checker alone. The
-# fetch port asserts that no answer arrives with none outstanding, which stops
-# the simulation, so the test runs only when TKS_LS_KNOWN_ISSUES is 1.
+# Known issue, listed in the README: the datasheet requires the system buses to
+# be reset with the checker, and a system that still answers requests accepted
+# before a reset of the checker alone stops the simulation on the fetch port's
+# response assertion, so the test runs only when TKS_LS_KNOWN_ISSUES is 1.
 @cocotb.test(skip=os.environ.get("TKS_LS_KNOWN_ISSUES") != "1")
 async def test_system_answers_owed_across_reset(dut):
     """Answers owed from before a reset arrive in the first cycles after it."""
