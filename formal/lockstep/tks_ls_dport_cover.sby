@@ -1,5 +1,5 @@
 # =============================================================================
-# tks_ls_dport_cover.sby : data port reachability, depth 20
+# tks_ls_dport_cover.sby : data port reachability, QUEUE_DEPTH 4, MAX_OUTSTANDING 2, depth 20
 # =============================================================================
 
 [options]

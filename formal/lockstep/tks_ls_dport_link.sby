@@ -1,5 +1,5 @@
 # =============================================================================
-# tks_ls_dport_link.sby : data port link state, k-induction of depth 1
+# tks_ls_dport_link.sby : data port link state, QUEUE_DEPTH 4, MAX_OUTSTANDING 2, k-induction depth 1
 # =============================================================================
 
 [options]
