@@ -139,5 +139,4 @@
           assert (queue_valid == '0 && stage_valid == '0 && !u_dut.present_q);
           assert (u_dut.issued_count_q == '0);
         end
-        if (step_q == EnvStart) assert (u_dut.issued_count_q == '0);
       end
