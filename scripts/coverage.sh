@@ -39,7 +39,7 @@ if [ "$run_suite" = 1 ]; then
     mkdir -p "$sim"
     find "$sim" \( -name 'coverage*.dat' -o -name random_events.json \) -delete
     rm -f "$out"/merged.dat "$out"/*.info "$out"/pytest.* "$out"/rtl.*
-    find rtl -type f | sort | xargs sha1sum > "$out/rtl.before"
+    find rtl/common "rtl/$block" -type f | sort | xargs sha1sum > "$out/rtl.before"
 
     start=$(date +%s)
     set +e
@@ -48,7 +48,7 @@ if [ "$run_suite" = 1 ]; then
     status=${PIPESTATUS[0]}
     set -e
     echo "$status" > "$out/pytest.status"
-    find rtl -type f | sort | xargs sha1sum > "$out/rtl.after"
+    find rtl/common "rtl/$block" -type f | sort | xargs sha1sum > "$out/rtl.after"
     echo "coverage: suite took $(( $(date +%s) - start )) s with $jobs workers"
 fi
 
