@@ -725,7 +725,32 @@ module tks_ls_dport
   end
   `TKS_ASSERT(a_committed_prefix, clk_i, rst_ni,
               fatal_seen_q || ((queue_committed >> 1) & ~queue_committed) == '0)
+
+  // Set by a flush until the flag falls, so it covers the drain
+  logic drained_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drained_q <= 1'b0;
+    end else if (flush_i) begin
+      drained_q <= 1'b1;
+    end else if (!flag_i) begin
+      drained_q <= 1'b0;
+    end
+  end
+
+  // The drain never stalls on its own. A failing entry is left out for the
+  // one cycle before its fatal QUEUE takes effect.
+  `TKS_ASSERT(
+      a_drain_progress, clk_i, rst_ni,
+      drained_q && !flush_i && !idle_o && queue_bad == '0 |-> sys_data_req_valid_o || issued_count_q != '0)
 `endif
+
+  // Flush
+  `TKS_ASSERT(a_flush_nothing_new, clk_i, rst_ni, flush_i && !present_q |-> !sys_data_req_valid_o)
+  `TKS_ASSERT(a_flush_keeps_committed, clk_i, rst_ni,
+              flush_i |-> $countones(queue_valid_d & queue_committed_d) == $countones
+              (queue_valid & (queue_committed | committed_now))
+              - 32'(queue_pop && queue_committed[0]))
 
   // Core side
   `TKS_ASSERT(a_hold_blocks_ready, clk_i, rst_ni, hold_i |-> !lead_data_ready_o)
