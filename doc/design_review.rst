@@ -201,7 +201,8 @@ limits, errors and the budgets through it. Each finding below held for the
 plan as written, and the plan was changed before the units were designed.
 Test names refer to the cocotb tests in dv/tests/tb_ls_*.py, run by the pytest
 entries dv/tests/test_ls_top.py and dv/tests/test_ls_checks.py on every
-shipped lockstep build.
+shipped lockstep build, and formal jobs to the SymbiYosys jobs in
+formal/lockstep/.
 
 == =============================================== ======== ============================================ ==============================================
 #  Failing case                                    Severity Fix                                          Test or run
@@ -210,7 +211,8 @@ L1 A store corrupted by the same fault is          High     From the flag until 
    presented in the flag cycle. The request stage           the request readies of both cores are low.   read in the flag cycle and the cycle after,
    takes it after the flush has dropped the                 The flush empties the request stage and      system writes equal to the fault-free run),
    uncommitted entries, and after the restart               restarts the request-to-retire link from     pipeline model ls_dport_pipe (flag-cycle
-   every commit is paired one entry off                     zero                                         request, stage kept across the flush)
+   every commit is paired one entry off                     zero                                         request, stage kept across the flush),
+                                                                                                         formal job tks_ls_dport
 L2 An instruction writes two state entries. The    High     MAX_BEATS in the core contract. Beats are    test_last_beat_of_multibeat (multi-beat
    first beat compares equal and reaches the                held per instruction and reach the shadow    instruction and trap entry, final state equal
    shadow, the last beat mismatches, and the                state only after the last beat compared      to the fault-free run)
@@ -221,14 +223,16 @@ L3 The shadow resets to zeros while the cores      High     STATE_RESET paramete
    state the fault-free run never had
 L4 R1 owed, W2 posted, R3 follows, and the system  High     Responses in request order, one per cycle,   test_answers_back_to_back_with_posted_write,
    answers R1 and R3 back to back. R3's data has            posted answers wait their turn, read data    test_responses_in_order_random, pipeline model
-   nowhere to go and the core waits forever                 waits in a read-response buffer of           ls_dport_pipe (required case)
+   nowhere to go and the core waits forever                 waits in a read-response buffer of           ls_dport_pipe (required case), formal job
+                                                                                                         tks_ls_dport (answers in request order)
                                                             MAX_OUTSTANDING entries bypassed when empty
 L5 A one-entry stage needs a combinational ready   Medium   Two-entry request stage with a registered    test_budget_throughput (one read per cycle,
    from the system, and a queue of 8 stalls                 ready, retire within two cycles of the       back-to-back writes at SKEW 4 without a
    back-to-back writes one cycle in nine at SKEW 4          answer in the core contract, QUEUE_DEPTH     stall, both measured)
                                                             default 12
 L6 A flush makes the core withdraw a fetch the     Medium   A request presented to a system bus stays    test_flush_with_system_ready_low (bus protocol
-   system has not accepted, and the pass-through            until accepted, held by the checker across   checkers on both system ports)
+   system has not accepted, and the pass-through            until accepted, held by the checker across   checkers on both system ports), formal job
+                                                                                                         tks_ls_dport (presented request held)
    withdraws it from the system bus                         a flush, its response dropped
 L7 The comparators tap the core ports, so an       High     Parity on every checker register on the      test_upset_request_stage,
    upset in the request stage, queue or read                lead's path to the system and on the         test_upset_queue_not_committed,

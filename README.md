@@ -380,8 +380,14 @@ measured 100 % of the lockstep RTL lines (890) and branches (3,088) after the
 waivers in dv/coverage_waivers.txt, and 27 of the 28 cover points. `make
 mutants BLOCK=lockstep` killed 25 of the 30 mutants of dv/mutants/lockstep.tsv
 with their tests, 3 were proved equivalent and 2 are waived with their
-reasons. `make formal BLOCK=lockstep` proves the skew lines exact at SKEW 1
-and 4 and the recovery step order and rollback bound at NSTATE 32 and SKEW 1.
+reasons. `make formal BLOCK=lockstep` proves, without a depth bound, the skew
+lines exact at SKEW 1 and 4, the recovery step order and rollback bound at
+NSTATE 32 and SKEW 1, and the data port's rules at QUEUE_DEPTH 4,
+MAX_OUTSTANDING 2 and four word addresses: no write issued before both of its
+compares or after a flag, every committed write issued across a rollback,
+nothing lost, duplicated or reordered, presented requests held unchanged, and
+answers in request order. Those data port proofs reduce data to tag bits and
+start from reset only.
 
 `make synth BLOCK=lockstep` synthesizes the default build hierarchically to
 34,539 cells and 5,693 flops, against the plan's estimate of about 5,000 flops.
