@@ -190,6 +190,26 @@ findings, their fixes and the tests that cover them are listed below.
    summary and the fall of the system-ready level           the 3 ns crossing window. The model keeps    test_not_ready_after_fault_one_edge_later,
    arrive at one clk_ref edge was unstated, and             both outcomes only inside that window        test_random
    the random test accepted NOT_READY either way
+12 With seed 204 the random test stops after a     Medium   The test passes the level change to the      test_random seed 204 (now in CI),
+   reference reset in mid-traffic while ARMED,              model before the reset. A fall of the        test_nmi_reference_reset_after_nmi,
+   nmi_o reading 1 against 0 in the model. The              synchronized armed level without a rise of   test_nmi_reference_reset_with_entry_in_flight,
+   test gave the model the samples accepted before          the stage level, which only the reference    test_nmi_reference_reset_before_entry,
+   the reset but not the stage entry their                  reset causes, also raises NMI, as the        test_nmi_reference_reset_while_armed,
+   disagreement had caused, and the RTL was right.          datasheet now states                         test_nmi_reference_reset_after_clear
+   The datasheet left open an entry cut off by the
+   reset before its stage level crossed, which
+   raised no NMI
+13 Exploration seeds 1015, 2001, 2005, 2006 and    Low      The test passes the level change before      test_random on the 40 exploration seeds
+   2008 stopped on faults of the test itself. The           either reset, checks no latency for an event
+   model missed the level change of the samples it          after a reset in the same burst and brings a
+   was given before a system reset, the latency             due stale condition in after each kick. The
+   check expected a pin fall after a reset had              model records only conditions still present
+   already dropped the pins, the model recorded a           once the record leaves reset and refuses a
+   condition that ended while the record was held           recovery at the stage-two tick
+   in reference reset, a kick opened a window
+   before a stale condition already due had
+   reached the model, and the model accepted a
+   recovery at the stage-two tick
 == =============================================== ======== ============================================ ==============================================
 
 Lockstep Checker Plan Review

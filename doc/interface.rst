@@ -124,7 +124,8 @@ rst_sys_ni   Sample path, positions and their reference,       System fault reco
                                                                reference domain
 rst_ref_ni   Reference domain, reference registers and lock,   Every other part of the system
              escalation state, system fault record, bridge     domain, including the system
-             request and payload, backup reset timer           registers, locks and sample path
+             request and payload, backup reset timer           registers, locks, sample path and
+                                                               NMI (section 11.4)
 ============ ================================================= ==================================
 
 After either reset the outputs are de-energized, because the system output
@@ -839,12 +840,20 @@ driver that follows its input within the synchronizer delay. A system reset
 never records a readback cause.
 
 nmi_o rises when the synchronized stage level rises, which follows entry to
-stage one from either domain. It stays high until a write of one to NMI or a
-system reset. The stage level and its edge detector are reset only by the
-reference reset, so a system reset during stage one clears nmi_o for good,
-unless the system side had not yet seen the stage level rise (an entry while
-clk_sys was stopped, for example). nmi_o then rises when the system side
+stage one from either domain, at the third clk_sys edge after the entry edge.
+It stays high until a write of one to NMI or a system reset, and a reference
+reset leaves it as it is. The stage level and its edge detector are reset only
+by the reference reset, so a system reset during stage one clears nmi_o for
+good, unless the system side had not yet seen the stage level rise (an entry
+while clk_sys was stopped, for example). nmi_o then rises when the system side
 first sees it.
+
+The reference reset clears the synchronized levels at once. If the system side
+still sees the armed level high at that moment, nmi_o rises at the next clk_sys
+edge. ARMED is left only for STAGE1, so this reports an entry that the reset
+may have cut off before its stage level crossed, as well as the drop of the
+outputs by the reset itself. A reference reset after the armed level has
+fallen raises no NMI.
 
 Loss of the Reference Clock
 ---------------------------
@@ -943,6 +952,7 @@ Write to a covered word and a CRC pass end   The pass is discarded and restarts
 CMD write and a system cause                 The pins stay low
 Protected write after KEY, any outcome       The unlock is consumed
 Fault summary and ready fall at one edge     STAGE1, with NOT_READY recorded
+Reference reset and a stage entry in flight  NMI at the next clk_sys edge
 System reset during a bridged access         The access is performed at most once and its
                                              response is discarded, the bridge refuses until in step
 ============================================ ==========================================================

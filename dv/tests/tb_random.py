@@ -167,6 +167,7 @@ class RandomBench:
         self.overflow_direction = 0
         self.edge_zero = 0
         self.ref_stopped = False
+        self.reset_cut = None
 
     # -------------------------------------------------------------------------
     # Time
@@ -589,6 +590,8 @@ class RandomBench:
         if self.edges.count > edge - 3:
             edge = self.edges.count + 4
         result = await self.apb.access_at_ref_edge(edge, self.offset("KICK"), True, value)
+        # a stale condition due before the kick can change the snapshot of the window it opens
+        self.sync_stale()
         model.wdg.advance_to(edge - 1)
         window = model.wdg.window
         outcome = None
@@ -731,6 +734,7 @@ class RandomBench:
         start_edge = self.edge_now()
         events_before = len(self.model.sample.events)
         marks = self.sample_marks()
+        self.reset_cut = None
         task = cocotb.start_soon(self.encoders.run(self.cycle_of))
         if concurrent is not None:
             await concurrent()
@@ -788,6 +792,9 @@ class RandomBench:
                 if cause in names:
                     self.count(event)
             self.note_sample_levels(first_edge, last_edge, marks)
+            if self.reset_cut is not None and self.time_of(first_cycle) >= self.reset_cut:
+                # a reset in the same burst had already dropped the pins
+                pins_high = False
             self.trip_event(self.time_of(first_cycle), f"sample conditions {names}", pins_high,
                             earliest=self.time_of(earliest))
         else:
@@ -923,6 +930,10 @@ class RandomBench:
             value = self.rng.choice((0x7FFFFFFF - self.rng.randrange(0, 3000),
                                      0x80000000 + self.rng.randrange(0, 3000)))
             self.overflow_direction = 1 if value < 0x80000000 else -1
+        elif self.overflow_direction:
+            # stay near that end until a burst drives the position over it
+            distance = 500 + (value & 0x7FF)
+            value = 0x7FFFFFFF - distance if self.overflow_direction > 0 else 0x80000000 + distance
         await self.write("PRESET_A", value, unlock=True)
         command = REG["MOTION_CMD_PRESET_A"]
         if self.options.has_channel_b:
@@ -1362,6 +1373,8 @@ class Operations:
         in_flight = rng.random() < 0.5
 
         async def cut():
+            marks = bench.sample_marks()
+            start_edge = bench.edge_now()
             await ClockCycles(dut.clk_sys_i, rng.randrange(20, 300))
             if in_flight:
                 # a reference read cut by the reset, which must never hang the bus
@@ -1370,8 +1383,10 @@ class Operations:
                 await ClockCycles(dut.clk_sys_i, rng.randrange(1, 30))
             await RisingEdge(dut.clk_sys_i)
             dut.rst_sys_ni.value = 0
+            bench.reset_cut = now_ps()
             reset_cycle.append(bench.cycle)
             bench.consume_stream(bench.cycle - bench.width - 11, bench.cycle)
+            bench.note_sample_levels(start_edge, bench.edge_now(), marks)
             bench.close_energize()
             await ClockCycles(dut.clk_sys_i, 3)
             bench.apb.abort()
@@ -1411,10 +1426,14 @@ class Operations:
         await bench.settle()
 
         async def cut():
+            marks = bench.sample_marks()
+            start_edge = bench.edge_now()
             await ClockCycles(dut.clk_sys_i, rng.randrange(20, 300))
             await RisingEdge(dut.clk_sys_i)
             dut.rst_ref_ni.value = 0
+            bench.reset_cut = now_ps()
             bench.consume_stream(bench.cycle - bench.width - 11, bench.cycle)
+            bench.note_sample_levels(start_edge, bench.edge_now(), marks)
             bench.close_energize()
             await ClockCycles(dut.clk_sys_i, 6)
             result = await bench.apb.access(bench.offset(rng.choice(("REF_ID", "ESC_STATUS",
@@ -1427,6 +1446,8 @@ class Operations:
             await ClockCycles(dut.clk_ref_i, rng.randrange(1, 5))
             await Timer(3000, unit="ps")
             dut.rst_ref_ni.value = 1
+            # the record takes conditions again from the third clk_sys edge after the release
+            record_from = bench.cycle_of(now_ps() - SYS_PERIOD_PS // 2) + 3
             await ClockCycles(dut.clk_ref_i, 2)
             for _ in range(64):
                 status = await bench.apb.read(bench.offset("STATUS"))
@@ -1434,7 +1455,7 @@ class Operations:
                     break
             else:
                 bench.fail("STATUS.REF_RESET after the reference reset", "cleared", "stuck")
-            model.reset_reference(bench.edge_now())
+            model.reset_reference(bench.edge_now(), record_from)
             bench.note("reference reset released")
             await bench.first_access("apb_first_cycle_after_ref_reset")
 

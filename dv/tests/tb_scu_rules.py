@@ -1,20 +1,21 @@
 # =============================================================================
-# tb_scu_rules.py : results in flight and NOT_READY order
+# tb_scu_rules.py : NMI at a reference reset, results in flight, NOT_READY order
 # =============================================================================
 
+import copy
 import sys
 from pathlib import Path
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import encoder_stim as stim  # noqa: E402
 from model.scu import regs_model as rm  # noqa: E402
 from model.scu import sample_model as sm  # noqa: E402
-from model.scu.scu_model import NOT_READY, entry_outcomes, taken_edges  # noqa: E402
+from model.scu.scu_model import NOT_READY, entry_outcomes, nmi_rise, taken_edges  # noqa: E402
 from safety_apb import now_ps, resolve  # noqa: E402
 from scu_seq import Scu  # noqa: E402
 from tb_env import REF_PERIOD_PS, SYS_PERIOD_PS  # noqa: E402
@@ -39,7 +40,9 @@ SETTLE_SAMPLES = 16
 HOLD_SAMPLES = 64
 STEP = 5
 RUN = 12
+SLIP = 400
 DRAIN_CYCLES = 100
+RESET_HOLD_EDGES = 3
 
 
 # -----------------------------------------------------------------------------
@@ -171,7 +174,7 @@ class RuleBench:
         for valid, _sin, _cos, _ready in self.ports:
             valid.value = 0
 
-    def feed(self, plan, start):
+    def feed(self, plan, start, model=None):
         """Give a plan to the model as accepted at its edges."""
         streams = {}
         for index in (0, 1) if self.options.has_enc1 else (0,):
@@ -184,7 +187,7 @@ class RuleBench:
             if cycles:
                 streams[index] = (np.array(cycles, dtype=np.int64), np.array(sins),
                                   np.array(coses))
-        self.model.stream(streams)
+        (model or self.model).stream(streams)
 
     async def run(self, plan, start=None):
         start = self.cycle + 3 if start is None else start
@@ -359,3 +362,144 @@ async def test_not_ready_with_fault_at_one_edge(dut):
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_not_ready_after_fault_one_edge_later(dut):
     await not_ready_order(dut, False)
+
+
+# -----------------------------------------------------------------------------
+# NMI around a reference reset
+# -----------------------------------------------------------------------------
+
+class NmiWatch:
+    """nmi_o after every clk_sys edge."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.levels = []
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.bench.dut
+        while True:
+            await RisingEdge(dut.clk_sys_i)
+            await ReadOnly()
+            self.levels.append((self.bench.cycle, resolve(dut.nmi_o)))
+
+    def stop(self):
+        self.task.cancel()
+
+
+def slip_plan(bench, count, slip_at):
+    angles0 = [ANGLE] * count
+    angles1 = [ANGLE + (SLIP if slip_at is not None and index >= slip_at else 0)
+               for index in range(count)]
+    return bench.pairs(angles0, angles1)
+
+
+async def nmi_around_reference_reset(dut, case):
+    bench = await start(dut)
+    await still_start(bench, open_window(), sm.MotionConfig(xc_tol=16, xc_debounce=4))
+    await bench.arm()
+
+    # the slip trips DISAGREE, whose launch gives the entry edge exactly; the slip is
+    # moved until the fault summary is launched outside the crossing window
+    count = 400
+    base = bench.cycle + 60
+    entry_time = None
+    plan = slip_plan(bench, count, None)
+    for slip_at in range(80, 120) if case != "no_trip" else ():
+        trial = copy.deepcopy(bench.model)
+        launches = len(trial.launches)
+        plan = slip_plan(bench, count, slip_at)
+        bench.feed(plan, base, trial)
+        launch = min(cycle for cycle, _bits in trial.launches[launches:])
+        entries, _recorded = entry_outcomes(bench.taken(launch), None)
+        if len(entries) == 1:
+            bench.model = trial
+            entry_time = bench.ref_edge_time(entries[0])
+            nmi_alone = bench.cycle_of(nmi_rise(entry_time, None, bench.sys_edge_after))
+            break
+    else:
+        if case != "no_trip":
+            raise AssertionError("every slip launches the fault summary in the window")
+        bench.feed(plan, base)
+    if case in ("after_nmi", "nmi_cleared"):
+        reset_edge = nmi_alone + 60
+    elif case == "in_flight":
+        reset_edge = bench.cycle_of(bench.sys_edge_after(entry_time))
+    elif case == "before_entry":
+        reset_edge = bench.cycle_of(entry_time) - 4
+        assert reset_edge > launch, "reset planned before the fault summary rose"
+    else:
+        reset_edge = base + count // 2
+    nmi_edge = bench.cycle_of(nmi_rise(entry_time, bench.time_of(reset_edge),
+                                       bench.sys_edge_after))
+    dut._log.info("%s: entry at %s ps, reference reset after clk_sys edge %d, NMI from edge "
+                  "%d", case, entry_time, reset_edge, nmi_edge)
+
+    watch = NmiWatch(bench)
+    task = cocotb.start_soon(bench.play(plan, base))
+    clear_edge = None
+    if case == "nmi_cleared":
+        while bench.cycle < nmi_alone + 4:
+            await RisingEdge(dut.clk_sys_i)
+        await bench.scu.write_raw("NMI", 1)
+        clear_edge = bench.cycle
+    while bench.cycle < reset_edge:
+        await RisingEdge(dut.clk_sys_i)
+    dut.rst_ref_ni.value = 0
+    await ClockCycles(dut.clk_ref_i, RESET_HOLD_EDGES)
+    await Timer(SYS_PERIOD_PS, unit="ps")
+    dut.rst_ref_ni.value = 1
+    release_edge = bench.cycle
+    await task
+    await ClockCycles(dut.clk_sys_i, DRAIN_CYCLES)
+    watch.stop()
+
+    # every clk_sys edge from the stream start to well after the release
+    first = base if clear_edge is None else clear_edge + 2
+    wrong = []
+    for cycle, level in watch.levels:
+        if cycle < first:
+            continue
+        expected = int(cycle >= nmi_edge and clear_edge is None)
+        if level != expected:
+            wrong.append(f"edge {cycle}: {level}, model {expected}")
+    checked = sum(1 for cycle, _level in watch.levels if cycle >= first)
+    dut._log.info("%s: nmi_o checked at %d clk_sys edges, reset released after edge %d", case,
+                  checked, release_edge)
+    assert not wrong, f"{case}: nmi_o " + "; ".join(wrong[:6])
+
+    await bench.scu.wait_reference_out_of_reset()
+    value = await bench.scu.read("NMI")
+    assert value == int(clear_edge is None), f"{case}: NMI reads {value}"
+    for _ in range(200):
+        result = await bench.scu.apb.read(bench.scu.offset("ESC_STATUS"))
+        if not result.error:
+            break
+    state = result.data & 0x7
+    assert not result.error and state == rm.SAFE, \
+        f"{case}: state {rm.STATE_NAMES.get(state)} after the reset"
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_nmi_reference_reset_after_nmi(dut):
+    await nmi_around_reference_reset(dut, "after_nmi")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_nmi_reference_reset_with_entry_in_flight(dut):
+    await nmi_around_reference_reset(dut, "in_flight")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_nmi_reference_reset_before_entry(dut):
+    await nmi_around_reference_reset(dut, "before_entry")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_nmi_reference_reset_while_armed(dut):
+    await nmi_around_reference_reset(dut, "no_trip")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_nmi_reference_reset_after_clear(dut):
+    await nmi_around_reference_reset(dut, "nmi_cleared")

@@ -15,9 +15,10 @@ import tks_sim  # noqa: E402
 DEFAULT = (18, 1, 1, 1)
 WIDE = (24, 1, 1, 1)
 
-# Four seeds on the default build, one at W = 24 where the latency limit is specified
+# Four seeds on the default build, one at W = 24 where the latency limit is specified, and
+# seed 204, whose reference reset follows a stage entry in mid-traffic
 RUNS = [(DEFAULT, 0x1C0FFEE), (DEFAULT, 0x2BADD1E), (DEFAULT, 0x3F00D5), (DEFAULT, 0x4C0DE),
-        (WIDE, 0x5EED24)]
+        (WIDE, 0x5EED24), (DEFAULT, 204)]
 
 # Other seeds and a build can be given for exploration, e.g. TKS_RANDOM_SEEDS=11,12,13
 # and TKS_RANDOM_BUILD=24,1,1,1

@@ -1,5 +1,5 @@
 # =============================================================================
-# test_top_scu_rules.py : pytest entry for the crossing rule tests
+# test_top_scu_rules.py : pytest entry for the crossing and reset rule tests
 # =============================================================================
 
 import sys
@@ -20,6 +20,10 @@ GROUPS = {
                   "test_result_before_stale_condition", "test_result_with_stale_condition"],
     "not_ready": ["test_not_ready_with_fault_at_one_edge",
                   "test_not_ready_after_fault_one_edge_later"],
+    "nmi": ["test_nmi_reference_reset_after_nmi",
+            "test_nmi_reference_reset_with_entry_in_flight",
+            "test_nmi_reference_reset_before_entry", "test_nmi_reference_reset_while_armed",
+            "test_nmi_reference_reset_after_clear"],
 }
 
 RUNS = [(group, DEFAULT) for group in GROUPS] + [("in_flight", WIDE)]

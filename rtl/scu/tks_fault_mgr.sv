@@ -190,6 +190,9 @@ module tks_fault_mgr
   // The stage level and its edge detector share the reference reset, so a
   // system reset in stage one does not raise the interrupt again.
   logic stage_last_q;
+  logic armed_seen_q;
+  logic stage_rise;
+  logic armed_fall;
   logic nmi_q;
 
   always_ff @(posedge clk_i or negedge rst_por_ni) begin
@@ -200,10 +203,25 @@ module tks_fault_mgr
     end
   end
 
+  // ARMED leads only to STAGE1, so the armed level falls alone only when the
+  // reference reset clears it, possibly in the middle of an entry whose stage
+  // level has not crossed yet. The last armed value survives that reset, so
+  // the fall raises the interrupt too.
+  always_ff @(posedge clk_i or negedge rst_pin_ni) begin
+    if (!rst_pin_ni) begin
+      armed_seen_q <= 1'b0;
+    end else begin
+      armed_seen_q <= armed_i;
+    end
+  end
+
+  assign stage_rise = stage_i && !stage_last_q;
+  assign armed_fall = armed_seen_q && !armed_i;
+
   always_ff @(posedge clk_i or negedge rst_pin_ni) begin
     if (!rst_pin_ni) begin
       nmi_q <= 1'b0;
-    end else if (stage_i && !stage_last_q) begin
+    end else if (stage_rise || armed_fall) begin
       nmi_q <= 1'b1;
     end else if (nmi_clear_i) begin
       nmi_q <= 1'b0;
@@ -384,6 +402,7 @@ module tks_fault_mgr
   `TKS_ASSERT(a_copy_hold_ends, clk_i, rst_por_ni,
               mon_hold_q && mon_locked_i && rst_ni |=> !mon_hold_q)
   `TKS_ASSERT(a_readback_quiet_in_reset, clk_i, rst_por_ni, !rst_ni |-> !readback_q)
+  `TKS_ASSERT(a_nmi_on_armed_fall, clk_i, rst_pin_ni, armed_seen_q && !armed_i |=> nmi_q)
   `TKS_ASSERT_KNOWN(a_pins_known, clk_i, rst_pin_ni, {brake_q, chain_q, nmi_q})
 
 endmodule

@@ -296,6 +296,7 @@ class SamplePathModel:
         """System reset. Both fault records survive it and are kept on request."""
         causes = self.causes if keep_record else 0
         sysclk_fault = self.sysclk_fault if keep_record else False
+        record_from = self.record_from if keep_record else None
         self.encoder_configs = [EncoderConfig(), EncoderConfig()]
         self.motion = MotionConfig()
         self.encoders = [EncoderState(self.encoder_configs[0]),
@@ -316,13 +317,18 @@ class SamplePathModel:
         self.losses = []
         self.pending = []
         self.loss_onset = [None, None]
+        self.record_from = record_from
         self.largest_difference = 0
         self.cycle = cycle
 
-    def reset_record(self):
-        """Reference reset, which clears both fault records and nothing else here."""
+    def reset_record(self, record_from=None):
+        """Reference reset, which clears both fault records and nothing else here.
+
+        record_from is the first RTL cycle that the record takes again, where
+        samples accepted during the reset are given to the model after it."""
         self.causes = 0
         self.sysclk_fault = False
+        self.record_from = record_from
 
     def configure_encoder(self, index, config, cycle=None):
         if index == 1 and not self.has_enc1:
@@ -551,10 +557,12 @@ class SamplePathModel:
             return
         self.run += 1
         if self.run > self.motion.xc_debounce and not self.conditions & DISAGREE:
+            launch = handshake + condition_delays(self.width)[DISAGREE]
             self.events.append((handshake, DISAGREE))
-            self.launches.append((handshake + condition_delays(self.width)[DISAGREE], DISAGREE))
+            self.launches.append((launch, DISAGREE))
             self.conditions |= DISAGREE
-            self.causes |= DISAGREE
+            if self.record_from is None or launch >= self.record_from:
+                self.causes |= DISAGREE
 
     def _lose_checks(self, onset):
         """A loss of reference first present in RTL cycle onset stops the later angles."""
@@ -634,7 +642,26 @@ class SamplePathModel:
         if rising:
             self._note_rising(cycle, rising, handshake, door)
         self.conditions = conditions
-        self.causes |= conditions
+        self.causes |= self._recordable(conditions, cycle, handshake)
+
+    def _recordable(self, conditions, cycle, handshake):
+        """Conditions the record takes, without those it saw only while in reset."""
+        if self.record_from is None:
+            return conditions
+        delays = condition_delays(self.width)
+        kept = 0
+        for bit in CAUSE_NAMES:
+            if not conditions & bit:
+                continue
+            if handshake is not None:
+                present = handshake + delays[bit]
+            elif bit in (ENC0_STALE, ENC1_STALE):
+                present = cycle + STALE_DELAY
+            else:
+                present = cycle
+            if present >= self.record_from:
+                kept |= bit
+        return kept
 
     def _note_rising(self, cycle, rising, handshake, door):
         """Event cycles in handshake time and condition cycles in RTL time."""

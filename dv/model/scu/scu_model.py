@@ -29,6 +29,9 @@ CROSSING_WINDOW_PS = 3000
 # Edges from the clk_ref edge that takes a system level to the edge that acts on it
 DECIDE_EDGES = 2
 
+# clk_sys edges from a stage entry to NMI: two synchronizer flops and the edge detector
+NMI_EDGES = 3
+
 STAGE_STATES = (STAGE1, STAGE2, HALTED)
 
 
@@ -45,6 +48,25 @@ def taken_edges(launch_ps, edge_after, edge_time):
     if edge_time(first) - launch_ps <= CROSSING_WINDOW_PS:
         return {first, first + 1}
     return {first}
+
+
+def nmi_rise(entry_ps, reset_ps, sys_edge_after):
+    """clk_sys edge at which nmi_o rises after a stage entry at a clk_ref edge, a
+    reference reset asserted while the system side saw the armed level, or both.
+
+    The stage level raises NMI at the third clk_sys edge after the entry edge (two
+    synchronizer flops and the edge detector). The reset clears the synchronized armed
+    level at once, and its fall raises NMI at the next clk_sys edge. An entry after the
+    reset assertion never happens."""
+    edges = []
+    if entry_ps is not None and (reset_ps is None or entry_ps < reset_ps):
+        edge = entry_ps
+        for _ in range(NMI_EDGES):
+            edge = sys_edge_after(edge)
+        edges.append(edge)
+    if reset_ps is not None:
+        edges.append(sys_edge_after(reset_ps))
+    return min(edges) if edges else None
 
 
 def entry_outcomes(fault_edges, ready_edges):
@@ -136,14 +158,21 @@ class ScuModel:
         self.late_addr = 0
         self.miss_copy = 32
         self.copies_held = False
+        self.phase = SAFE
         self.reset_reference(0)
 
     # -------------------------------------------------------------------------
     # Resets
     # -------------------------------------------------------------------------
 
-    def reset_reference(self, edge):
-        """Reference reset: reference domain, both records and the bridge payload."""
+    def reset_reference(self, edge, record_from=None):
+        """Reference reset: reference domain, both records and the bridge payload.
+
+        The system side sees the armed level fall, which raises NMI. record_from is
+        the first clk_sys cycle that the system record takes again."""
+        if self.phase == ARMED and not self.sys_in_reset:
+            self.nmi = 1
+            self.nmi_known = True
         self.regs.reset_reference()
         self.wdg = WatchdogModel(WindowTiming(0, 0, 16), has_chal_resp=bool(
             self.options.has_chal_resp), fixed_key=self.header["FIXED_KICK_KEY"]).bind(self)
@@ -154,7 +183,7 @@ class ScuModel:
         self.recover_pending = False
         self.ref_maybe = 0
         self.ref_maybe_until = 0
-        self.sample.reset_record()
+        self.sample.reset_record(record_from)
         self.sample.advance(self.sample.cycle)
         self.other_causes = 0
         self.miss_copy = 32 if self.copies_held else self.regs.system_values["REFCLK_MISS"]
@@ -408,7 +437,14 @@ class ScuModel:
                 raise Divergence(f"recovery placed at edge {edge} with the state undecided "
                                  f"({sorted(states)})")
             state = next(iter(states))
-            accepted = (state in (STAGE1, HALTED) and bundle_record_empty
+            prescale, delay, _pulse = self.esc_params
+            ticks = {edge == entry + delay * (prescale + 1) for entry in self.entries}
+            if state == STAGE1 and len(ticks) != 1:
+                raise Divergence(f"recovery placed at edge {edge} with the stage-two tick "
+                                 f"undecided")
+            # a recovery at the stage-two tick loses, and the state becomes STAGE2
+            at_tick = state == STAGE1 and True in ticks
+            accepted = (state in (STAGE1, HALTED) and not at_tick and bundle_record_empty
                         and self.wdg.causes == 0 and not self.ref_maybe)
         self.recover_pending = False
         if accepted:

@@ -163,9 +163,14 @@ the reference cycle. Both encoders sustain one sample pair per cycle for
 10,000 cycles. The sequence number runs through 0xFFFFFFFF to 0 with valid,
 repeated and out-of-order tokens on both sides. A system reset in any phase of
 the backup timer leaves exactly one backup pulse of the programmed length at
-the programmed time. These were measured by `make test`. The
-constrained-random test runs five fixed seeds (four at SAMPLE_W = 18, one at
-24) of 600 steps each, and every one of its 59 event kinds occurred.
+the programmed time. Channel results in flight and NOT_READY follow their
+rules at both arrival orders, and nmi_o matches the model at every clk_sys
+edge around a reference reset in five orders of events. These were measured
+by `make test`. The constrained-random test runs six fixed seeds (five at
+SAMPLE_W = 18, one at 24) of 600 steps each, and every one of its 59 event
+kinds occurred in each run. Outside CI it ran once on each of the
+exploration seeds 1001 to 1020 at SAMPLE_W = 18 and 2001 to 2020 at
+SAMPLE_W = 24, and 38 of these 40 runs passed.
 
 `make coverage` measured 99.0 % of the RTL lines and 93.9 % of its branches
 after the waivers (lcov counts each branch once per instance and build), and
@@ -230,13 +235,15 @@ the netlist. The whole target took 12 minutes.
   (flat), against an expected 30,000 to 45,000. The motion unit, the
   two front ends and the CORDIC channel account for most of it, and their
   sizing has not been revisited.
-- With the exploration seed 204 (not in CI) the constrained-random test stops
-  after a reference reset in mid-traffic while ARMED: NMI reads 1 where the
-  model expects 0. The escalation state, both cause records and the timer
-  agree with the model at that point, because the reference reset clears them.
-  Whether the model missed a stage-one entry before the reset or the RTL
-  raised the stage level without one has not been analysed. The five CI seeds
-  and eight other exploration seeds pass.
+- Exploration seeds 1007 (SAMPLE_W = 18) and 2015 (SAMPLE_W = 24) of the
+  constrained-random test run to the end without a divergence, but neither
+  produces every event kind (1007 makes no ERR clear access, 2015 no encoder
+  slip), so both runs fail their event check.
+- Outside the sample path (software trip, readback, clock stop, resets and
+  APB writes) the constrained-random test does not know to the cycle when a
+  system level changes. Its model then keeps the stage entry in a window of up
+  to ten clk_ref edges, and NOT_READY open where the ready level falls inside
+  it, until reads of ESC_STATUS, ESC_TIMER and REF_CAUSE decide them.
 - The speed filter proof runs at SAMPLE_W = 24 only, to keep it within the CI
   time. Widths 10 and 18 were proved once outside CI.
 - The challenge-response proof reaches the sequence wrap through induction
