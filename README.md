@@ -113,10 +113,13 @@ JSON metrics, Yosys `stat -json` and the metrics that the timing scripts
 write through OpenROAD. The coverage summary (scripts/coverage_report.py)
 reads the lcov tracefiles. A missing report or section fails either one.
 
-.ci/run passed in a clean clone with an empty HOME in 20 minutes on eight
-cores, while a layout run shared the machine. On two cores (taskset, with
-JOBS = 2) the CI targets took about 42 minutes in all, each target timed
-separately on a shared machine.
+.ci/run passed for both blocks in a clean clone with an empty HOME in 21
+minutes on eight cores, while a layout run shared the machine. On two cores
+(taskset, with JOBS = 2) the lockstep targets took 13 minutes (lint 4 s, elab
+6 s, coverage 389 s, formal 109 s, mutants 287 s). The supervisor's targets
+took about 42 minutes when they were last timed on two cores, before the tests
+added in this release, so CI takes about 55 minutes on two cores, above the
+half hour it aims at.
 
 ## Measured Results
 
@@ -172,7 +175,7 @@ kinds occurred in each run. Outside CI it ran once on each of the
 exploration seeds 1001 to 1020 at SAMPLE_W = 18 and 2001 to 2020 at
 SAMPLE_W = 24, and 38 of these 40 runs passed.
 
-`make coverage` measured 99.0 % of the RTL lines and 93.9 % of its branches
+`make coverage` measured 98.9 % of the RTL lines and 93.8 % of its branches
 after the waivers (lcov counts each branch once per instance and build), and
 hit all 7 cover points. Every proof in formal/scu/ passes under `make formal`
 (watchdog, escalation, token rules with the sequence wrap, and the bridge in
