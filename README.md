@@ -256,10 +256,16 @@ the netlist. The whole target took 12 minutes.
   channel is never set. Its width was kept, because narrowing it would change
   the multiplier split and the latency.
 - The gate-level run is zero-delay, without SDF or timing checks, on the
-  synthesized netlist of one build and one seed.
-- `make pnr` has not run from a clean build folder in one go. Its runs were
-  started one by one, and the detailed routing of the top was resumed once
-  after its process had been stopped.
+  synthesized netlist of one build and one seed, and it has not been repeated
+  since NMI also rises when a reference reset clears the armed level.
+- `make pnr` has not yet finished in one go. A run of the current flow from an
+  empty build folder, with the clock period given to mapping and the macro
+  models named by corner, laid out the five units without a step resumed by
+  hand (2,411, 1,668, 2,591, 1,482 and 1,793 s for the CORDIC channel, the
+  diverse channel, the motion unit, the encoder front end and the register
+  file, every net routed, setup slack +1648.9, +1475.1, +564.0, +512.8 and
+  +612.8 ps at WC) and was still routing the top when this release was cut. The layout table above is from the earlier runs, and the BC timing
+  of the top has not been checked against the BC macro models.
 - The unit port budget of syn/scu/unit.sdc was 40 % of the period at first. The
   encoder front end (-102 ps, configuration to loss_o) and the motion unit
   (-49 ps, disagree_o) missed it, and the budget was set to 30 %, where both
@@ -267,11 +273,6 @@ the netlist. The whole target took 12 minutes.
 - The register file cannot be a macro, because its encoder configuration
   output is an unpacked array, so the top lays it out again among its own
   cells.
-- The flow reads no clock period from the SDC files, which give it as a Tcl
-  variable, so technology mapping runs without a delay target.
-- The BC corner of the top run reads the macro timing models under the same
-  library name as the WC ones, and it has not been checked that it uses the
-  BC models.
 
 ## Lockstep Checker
 
