@@ -264,8 +264,9 @@ the netlist. The whole target took 12 minutes.
   hand (2,411, 1,668, 2,591, 1,482 and 1,793 s for the CORDIC channel, the
   diverse channel, the motion unit, the encoder front end and the register
   file, every net routed, setup slack +1648.9, +1475.1, +564.0, +512.8 and
-  +612.8 ps at WC) and was still routing the top when this release was cut. The layout table above is from the earlier runs, and the BC timing
-  of the top has not been checked against the BC macro models.
+  +612.8 ps at WC) and was still routing the top when this release was cut.
+  The layout table above is from the earlier runs, and the BC timing of the
+  top has not been checked against the BC macro models.
 - The unit port budget of syn/scu/unit.sdc was 40 % of the period at first. The
   encoder front end (-102 ps, configuration to loss_o) and the motion unit
   (-49 ps, disagree_o) missed it, and the budget was set to 30 %, where both
