@@ -197,20 +197,31 @@ the two channels, the motion unit and the encoder front end as macros. The
 register file cannot be a macro, because its encoder configuration output is
 an unpacked array, so it is laid out a second time among the top's own cells.
 
-The runs below were measured by `make pnr` (signoff timing after detailed
-routing, worst clk_sys slack in ps, cells without fill and tap cells, the top's
-area with its macros). Every net is routed and the router reports no DRC
-violation. In the top run clk_ref has +2580 ps of setup slack at WC and +28 ps
-of hold slack at BC.
+The runs below were measured by one `make pnr` from an empty build folder,
+with no step resumed by hand (signoff timing after detailed routing, worst
+clk_sys slack in ps, cells without fill and tap cells, the top's area with its
+macros). The whole run took 15,185 s (4 h 13 min) with NUM_CORES = 4 on an
+eight-core machine shared with other jobs, of which the top took 5,240 s.
+Every net is routed and the router reports no DRC violation. In the top run
+clk_ref has +2603.6 ps of setup slack at WC and +26.8 ps of hold slack at BC.
 
 | Block            | Cells  | Area (um2) | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Unrouted |
 |------------------|--------|------------|----------|----------|---------|---------|-----|----------|
-| tks_cordic_atan2 | 12,475 | 1,720.5    | +1339.7  | +1596.2  | +44.0   | +25.6   | 0   | 0        |
+| tks_cordic_atan2 | 12,475 | 1,720.5    | +1648.9  | +1901.1  | +37.5   | +26.2   | 0   | 0        |
 | tks_rma_atan2    | 9,851  | 1,365.4    | +1475.1  | +1903.9  | +37.8   | +20.2   | 0   | 0        |
 | tks_motion       | 15,558 | 1,977.4    | +564.0   | +906.7   | +30.1   | +23.9   | 0   | 0        |
 | tks_enc_frontend | 9,076  | 1,133.7    | +512.8   | +884.1   | +29.5   | +25.0   | 0   | 0        |
 | tks_regfile      | 10,161 | 1,259.3    | +612.8   | +939.8   | +27.3   | +40.6   | 0   | 0        |
-| Top with macros  | 19,801 | 21,952.3   | +33.9    | +336.9   | +36.8   | +28.3   | 0   | 0        |
+| Top with macros  | 19,828 | 21,953.3   | +34.0    | +302.0   | +61.3   | +25.4   | 0   | 0        |
+
+Technology mapping takes the clock period of the SDC files (3,000 ps) as its
+delay target in every run. Each unit writes one timing model per corner, and
+the library name of each model carries the corner (tks_motion_WC and
+tks_motion_BC), so that no two libraries share a name. The top run read the
+SS standard cell libraries and the four unit models ending in _WC.lib at WC,
+and the FF libraries and the four models ending in _BC.lib at BC. The summary
+of `make pnr` lists the Liberty files of each corner for every run, and the
+run fails if OpenROAD reports a library read twice under one name.
 
 `make synth` synthesizes the default build hierarchically to 78,204 cells,
 and the flat synthesis of `make gls` gives 65,290 cells. Before placement the
@@ -218,7 +229,8 @@ worst clk_sys setup slack at the slow corner is +143 ps (hierarchical) and
 +233 ps (flat), both on the APB read path, the worst hold slack is +31 ps at
 the fast corner, and clk_ref has more than 2.8 ns of setup slack. Recovery,
 removal and the data pins fed only by a reset synchronizer are left to the
-placed design.
+placed design. The hierarchical netlist and the unit netlists have the same
+cell counts with the mapping delay target as they had without it.
 
 `make gls` synthesizes the default build flat and runs one cocotb test on the
 netlist in Icarus Verilog with the platform's cell models, every flop starting
@@ -258,15 +270,6 @@ the netlist. The whole target took 12 minutes.
 - The gate-level run is zero-delay, without SDF or timing checks, on the
   synthesized netlist of one build and one seed, and it has not been repeated
   since NMI also rises when a reference reset clears the armed level.
-- `make pnr` has not yet finished in one go. A run of the current flow from an
-  empty build folder, with the clock period given to mapping and the macro
-  models named by corner, laid out the five units without a step resumed by
-  hand (2,411, 1,668, 2,591, 1,482 and 1,793 s for the CORDIC channel, the
-  diverse channel, the motion unit, the encoder front end and the register
-  file, every net routed, setup slack +1648.9, +1475.1, +564.0, +512.8 and
-  +612.8 ps at WC) and was still routing the top when this release was cut.
-  The layout table above is from the earlier runs, and the BC timing of the
-  top has not been checked against the BC macro models.
 - The unit port budget of syn/scu/unit.sdc was 40 % of the period at first. The
   encoder front end (-102 ps, configuration to loss_o) and the motion unit
   (-49 ps, disagree_o) missed it, and the budget was set to 30 %, where both
