@@ -204,6 +204,10 @@ macros). The whole run took 15,185 s (4 h 13 min) with NUM_CORES = 4 on an
 eight-core machine shared with other jobs, of which the top took 5,240 s.
 Every net is routed and the router reports no DRC violation. In the top run
 clk_ref has +2603.6 ps of setup slack at WC and +26.8 ps of hold slack at BC.
+The run laid out the supervisor RTL as it stood before two later changes of
+this release (NMI on a fall of the armed level in tks_fault_mgr.sv, and the
+monitor reset values taken from one package constant), so those two edits are
+not in the layout.
 
 | Block            | Cells  | Area (um2) | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Unrouted |
 |------------------|--------|------------|----------|----------|---------|---------|-----|----------|
@@ -270,6 +274,9 @@ the netlist. The whole target took 12 minutes.
 - The gate-level run is zero-delay, without SDF or timing checks, on the
   synthesized netlist of one build and one seed, and it has not been repeated
   since NMI also rises when a reference reset clears the armed level.
+- The layout figures are from RTL that predates the NMI and monitor reset
+  value changes of this release. `make pnr` has not been repeated on the
+  current RTL.
 - The unit port budget of syn/scu/unit.sdc was 40 % of the period at first. The
   encoder front end (-102 ps, configuration to loss_o) and the motion unit
   (-49 ps, disagree_o) missed it, and the budget was set to 30 %, where both
