@@ -7,6 +7,7 @@ import hashlib
 import os
 import shutil
 import subprocess
+import sys
 from importlib import metadata
 from pathlib import Path
 
@@ -14,6 +15,10 @@ from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
 
 REPO = Path(__file__).resolve().parents[1]
+sys.path.insert(0, str(REPO / "scripts"))
+
+import filelist  # noqa: E402
+
 # Mutation runs point this at a patched copy of the sources
 SRC_ROOT = Path(os.environ.get("TKS_SRC_ROOT", REPO))
 BUILD_ROOT = Path(os.environ.get("TKS_BUILD", REPO / "build"))
@@ -24,28 +29,16 @@ OPT_MODEL = os.environ.get("TKS_OPT_MODEL", "-O1")
 OPT_RUNTIME = "-Os"
 
 
-def read_filelist(name, incdirs=None):
+def read_filelist(name):
     """Sources of a file list, named relative to the repository, with -f lists followed."""
-    files = []
-    for line in (SRC_ROOT / name).read_text().splitlines():
-        line = line.split("//")[0].strip()
-        if not line:
-            continue
-        if line.startswith("-f "):
-            files += read_filelist(line[3:].strip(), incdirs)
-        elif line.startswith("+incdir+"):
-            if incdirs is not None:
-                incdirs += [str(SRC_ROOT / folder) for folder in line[8:].split("+") if folder]
-        else:
-            files.append(str(SRC_ROOT / line))
-    return files
+    sources, _ = filelist.read(name, SRC_ROOT)
+    return [str(SRC_ROOT / source) for source in sources]
 
 
 def read_incdirs(name):
     """Include folders of a file list and of the lists it names."""
-    incdirs = []
-    read_filelist(name, incdirs)
-    return list(dict.fromkeys(incdirs))
+    _, incdirs = filelist.read(name, SRC_ROOT)
+    return [str(SRC_ROOT / folder) for folder in incdirs]
 
 
 # -----------------------------------------------------------------------------
