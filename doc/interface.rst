@@ -1830,3 +1830,631 @@ payload bit b and the valid bit above the payload, in the instances
 ``u_compare.u_data_b``, ``u_compare.u_retire_a``, ``u_compare.u_retire_b``,
 ``u_compare.u_aux_a`` and ``u_compare.u_aux_b``. Forcing a bit of ``diff`` to
 zero models a comparator bit stuck at equal.
+
+FOC Current Controller
+======================
+
+``tks_foc`` is the field-oriented current controller of a traction inverter,
+with a dead-time-safe three-phase PWM. It is a block of its own and shares only
+the house primitives of rtl/common with the supervisor and the lockstep checker.
+
+Once per update the block takes one set of ADC samples (three phase currents
+and the DC-link voltage) together with the rotor's electrical angle and speed.
+It transforms the currents into the rotor frame (Clarke, then Park), runs a PI
+controller on each of the d and q axes with decoupling feed-forward and
+conditional integration, limits the voltage vector to what the DC link can
+deliver, rotates it back with the angle advanced for the control delay
+(inverse Park) and turns it into three compare values by space-vector
+modulation with min-max injection, normalized by the measured DC-link voltage.
+The PWM unit loads the compare values at the next update point of a
+center-aligned carrier, and a dead-band unit per leg drives the high and low
+gate of its leg.
+
+The block also protects the inverter. Over-current, a phase-current sum that
+is not zero, a DC-link voltage outside its window, a missing ADC sample, an
+invalid rotor position and a software request trip it into a programmed safe
+state (all switches off, or an active short circuit through the low or the
+high sides). The hardware trip input cuts all six gates without any clock
+edge. Every transition of a leg, also into and out of a safe state, keeps both
+of its switches off for at least the dead time.
+
+The block has one clock (``clk_i``, 333 MHz) and one asynchronous active-low
+reset (``rst_ni``). The ADC, position and register interfaces are synchronous
+to ``clk_i``. The hardware trip input ``trip_ni`` is asynchronous.
+
+FOC Parameters
+--------------
+
+The block has one parameter. The shipped builds are ADC_W = 12 (the default),
+10 and 16.
+
+========= ========= ======= ===========================================================
+Parameter Range     Default Effect
+========= ========= ======= ===========================================================
+ADC_W     10 to 16  12      Width of the phase current samples (signed) and of the
+                            DC-link sample (unsigned)
+========= ========= ======= ===========================================================
+
+FOC Ports
+---------
+
+Every port is synchronous to ``clk_i`` except ``rst_ni`` and ``trip_ni``.
+
+=============== ===== ====== ============================================================
+Port            Dir   Width  Function
+=============== ===== ====== ============================================================
+clk_i           in    1      Clock, 333 MHz
+rst_ni          in    1      Asynchronous reset, active low, released synchronously
+paddr_i         in    12     APB4 address
+psel_i          in    1      APB4 select
+penable_i       in    1      APB4 enable
+pwrite_i        in    1      APB4 write
+pwdata_i        in    32     APB4 write data
+pstrb_i         in    4      APB4 write strobes
+pprot_i         in    3      APB4 protection, ignored
+pready_o        out   1      APB4 ready
+prdata_o        out   32     APB4 read data
+pslverr_o       out   1      APB4 error
+adc_trig_o      out   1      Conversion start, one-cycle pulse
+adc_valid_i     in    1      Sample set valid, one cycle, no backpressure
+adc_ia_i        in    ADC_W  Phase current a, two's complement
+adc_ib_i        in    ADC_W  Phase current b, two's complement
+adc_ic_i        in    ADC_W  Phase current c, two's complement (unused in two-phase mode)
+adc_vdc_i       in    ADC_W  DC-link voltage, unsigned
+pos_theta_i     in    16     Electrical angle, 2^16 per turn, level
+pos_omega_i     in    16     Electrical speed, two's complement, level
+pos_valid_i     in    1      Position valid, level
+pwm_high_o      out   3      High-side gate of legs a, b, c (bit 0 is leg a), 1 = on
+pwm_low_o       out   3      Low-side gate of legs a, b, c, 1 = on
+trip_ni         in    1      Hardware trip, asynchronous, active low
+irq_o           out   1      Interrupt, level
+state_o         out   2      Run state: 0 STOPPED, 1 RUNNING, 2 TRIPPED
+=============== ===== ====== ============================================================
+
+The position inputs are sampled in the cycle in which ``adc_valid_i`` is high.
+The ADC must answer each ``adc_trig_o`` pulse with exactly one sample set,
+whose samples were converted after the pulse.
+
+FOC Number Formats
+------------------
+
+Two rules are used throughout the update. R(x, s) rounds an integer x to s
+fewer fraction bits, half up, as floor((x + 2^(s-1)) / 2^s), with R(x, 0) = x.
+It is also defined for negative x, and a negated result is written -R(x, s).
+Sat_n(x) saturates x to the signed n-bit range -2^(n-1) to 2^(n-1) - 1. Every
+product below is exact before it is rounded. The quantities and their scaling
+are listed below. "Per unit" (pu) means a fraction of the full scale of the
+ADC that measures the quantity.
+
+=================== ============= =================================================================
+Quantity            Format        Scaling
+=================== ============= =================================================================
+Phase current       ADC_W signed  1 pu = 2^(ADC_W-1) LSB
+DC-link voltage     ADC_W         1 pu = 2^ADC_W LSB, voltage commands share this scale
+Datapath value      24 signed     1 pu = 2^20, from the Clarke transform to the compare values
+Register value      18 signed     1 pu = 2^14 (ID_MEAS, IQ_MEAS, VD_CMD, VQ_CMD), R(x, 6) saturated
+Integrator          40 signed     1 pu = 2^36
+Angle at the port   16            2^16 per electrical turn, wraps
+Advanced angle      20            2^20 per electrical turn, wraps
+Speed               16 signed     2^-32 turn per clk_i cycle (angle units per 2^16 cycles)
+Current reference   16 signed     1 pu = 2^14 (IREF)
+Voltage reference   16 signed     1 pu = 2^14 (VREF)
+KP_D, KP_Q          16            V/A in pu, 1.0 = 2^12
+KI_D, KI_Q          16            Integral gain per update, 1.0 = 2^16
+LD, LQ, PSI         16            omega x LD / 2^24 is the reactance in pu, omega x PSI / 2^24 the
+                                  back EMF in pu
+ADVANCE             16            Angle advance in updates, 1.0 = 2^12 (reset value 1.5)
+MOD_LIMIT           16            Limit of the voltage vector as a fraction of the DC link,
+                                  1.0 = 2^16 (reset value 37837, about 1/sqrt(3))
+PERIOD, compare     16            clk_i cycles
+DEADTIME, MIN_PULSE 12            clk_i cycles
+=================== ============= =================================================================
+
+The speed of 1 at the port is 333 MHz / 2^32, about 0.078 Hz electrical, so
+the range is about +/-2.5 kHz. It does not depend on PERIOD or DOUBLE.
+
+FOC Run States and Update Points
+--------------------------------
+
+The carrier counts up from 0 to PERIOD and back down. The cycle with count 0
+(valley) belongs to the up half and the cycle with count PERIOD (peak) to the
+down half, so each half is PERIOD cycles long and a carrier period lasts
+2 x PERIOD cycles. The first cycle after reset is a valley.
+
+The update points are the valleys and, while DOUBLE is in effect, also the
+peaks. Every change that happens at an update point u is made at the clock edge
+that starts cycle u, from the values held in cycle u - 1, so cycle u already
+runs with the new values. The changes made at an update point are:
+
+* the active compare set is replaced by the pending set (FOC Pending and Active
+  Sets);
+* at a valley, the carrier's PERIOD and DOUBLE are replaced, by those of the
+  loaded set while RUNNING, and by the PERIOD register and CTRL.DOUBLE while
+  STOPPED or TRIPPED;
+* the effective mode (STATUS.MODE) is taken from CTRL.MODE;
+* a RUNNING block with CTRL.ENABLE = 0 becomes STOPPED, and at a valley a
+  STOPPED block with CTRL.ENABLE = 1 becomes RUNNING.
+
+A trip cause makes the block TRIPPED in the cycle after the cause (FOC
+Protection), and a successful clear makes it STOPPED in the cycle after the
+write. On a trip CTRL.ENABLE is cleared. The run state is shown on
+``state_o`` and in STATUS.
+
+The ADC is triggered only while RUNNING. For an update point u,
+``adc_trig_o`` is high in cycle u + TRIG_DELAY + 1 if the block is RUNNING in
+cycle u + TRIG_DELAY. TRIG_DELAY is below PERIOD, so each update point has its
+own trigger.
+
+FOC Carrier and Leg References
+------------------------------
+
+While RUNNING with an active set, the reference of a leg with compare value C
+asks for the high side in cycle t when the carrier is below C on the way up or
+at or below C on the way down, and for the low side otherwise:
+
+  ref(t) = HIGH if (up and count(t) < C) or (down and count(t) <= C), else LOW
+
+Each half-period then holds exactly C high cycles, the duty cycle is
+C / PERIOD, and C = 0 and C = PERIOD give no pulse of the other side. While
+STOPPED, and while RUNNING before the first set has been loaded, every leg
+asks for OFF. The reference is registered, so the dead-band unit sees in cycle
+t + 1 the request of cycle t. While TRIPPED the dead-band units see the safe
+state request instead, from the trip latch in the same cycle.
+
+FOC Dead Time
+-------------
+
+Each dead-band unit turns its request (HIGH, LOW or OFF) into its two gate
+flops. With q(t) the request seen in cycle t, the gates of cycle t + 1 are set
+as follows:
+
+* q(t) = OFF: both gates off.
+* q(t) asks for one side and the other side is on in cycle t: both gates off.
+* q(t) asks for a side that is on in cycle t: it stays on.
+* q(t) asks for a side and both are off in cycle t: that side comes on if q
+  was the same in each of the cycles t - DEADTIME to t and both gates were off
+  in each of the cycles t - DEADTIME + 1 to t. Otherwise both stay off.
+
+The side that is on therefore turns off in the cycle after the request
+changes, and the other side comes on after exactly DEADTIME cycles with both
+off. A request that changes back earlier starts the count again, because the
+request must be the same over the whole count. The same rule carries out the
+safe states, so a change into or out of an active short circuit keeps the dead
+time too. Both gates of a leg are never on together. DEADTIME is 1 to 4095.
+
+The gate outputs come from the gate flops through one AND cell per pin that
+the hardware trip cuts (FOC Protection). MIN_PULSE must be at least DEADTIME
+plus the switch's own minimum on-time, because a reference pulse of C cycles
+turns the switch on for C - DEADTIME cycles.
+
+FOC Sample Path
+---------------
+
+A conversion is pending from the cycle after a trigger until a sample set
+answers it. A set that arrives (``adc_valid_i`` high) in cycle a while RUNNING
+is handled as follows:
+
+* no conversion pending: the set is dropped as STRAY;
+* a conversion pending and an update in flight: the set answers the conversion
+  and is dropped as OVERRUN;
+* otherwise the set answers the conversion and starts an update.
+
+A set that arrives while STOPPED or TRIPPED is dropped as STRAY and is not
+checked. Leaving RUNNING abandons the pending conversion and the update in
+flight (FOC Update Sequence).
+
+Every set that arrives while RUNNING is checked, dropped ones included. The
+offsets are subtracted first, each trimmed current being Sat(ADC_W+1)(sample -
+OFFSET) in ADC LSB. In two-phase mode (CTRL.THREE_PHASE = 0) adc_ic_i is
+ignored and the third current is -ia - ib of the trimmed values. The checks
+below assert their cause in cycle a + 1.
+
+============== ================================================================
+Cause          Condition on the set
+============== ================================================================
+OVERCURRENT    Any of the three trimmed currents (the reconstructed one in
+               two-phase mode) above OC_LIMIT or below -OC_LIMIT
+PHASE_SUM      Three-phase mode only, abs(ia + ib + ic) above SUM_LIMIT
+               (trimmed currents)
+VDC_HIGH       DC-link sample above VDC_MAX
+VDC_LOW        DC-link sample below VDC_MIN
+POSITION       pos_valid_i low
+============== ================================================================
+
+The sample time-out counts from the trigger of the pending conversion and is
+never restarted by a later trigger. With a trigger in cycle g, a set in cycles
+g + 1 to g + SAMPLE_TIMEOUT answers it, and otherwise SAMPLE_TIMEOUT is
+asserted in cycle g + SAMPLE_TIMEOUT + 1. A trigger in a cycle in which a
+conversion is still pending asserts SAMPLE_TIMEOUT in the next cycle.
+
+An update is in flight from cycle a + 1 until the cycle before its pending set
+is complete (STATUS.BUSY).
+
+FOC Update Sequence
+-------------------
+
+An update runs the steps below on a fixed schedule. Its pending set is
+complete a fixed number of cycles after its sample set arrived, at most 128.
+The update takes a copy of the registers it uses in cycle a + 2, so a write
+that completes in cycle a + 1 or earlier is used, and it uses the effective
+mode of cycle a + 2. The copy covers the gains, references, limits,
+MOD_LIMIT, ADVANCE, LD, LQ, PSI, the DUTY registers, CTRL.DECOUPLE, PERIOD and
+CTRL.DOUBLE.
+
+In the steps below ta, tb and tc are the trimmed currents, v is the DC-link
+sample, theta and omega the position inputs, and P and D the copied PERIOD and
+DOUBLE. Constants with 1/K are computed at elaboration in the package, with K
+the gain of the 24 micro-rotations, K = prod over i = 0 to 23 of
+sqrt(1 + 2^-2i) (about 1.6467603). Each constant is its real value rounded to
+the nearest integer.
+
+=========== =================================== ==========
+Constant    Definition                          Value
+=========== =================================== ==========
+CA          2^24 / (3 K)                        3396005
+CB          2^24 / (sqrt(3) K)                  5882052
+S3          2^24 x sqrt(3) / 2                  14529495
+INVK        2^24 / K                            10188014
+A[i]        2^26 x atan(2^-i) / (2 pi)          A[0] = 8388608, A[23] = 1
+SEED[k]     2^24 x 64 / (65 + 2k), k = 0 to 31  SEED[0] = 16519105
+=========== =================================== ==========
+
+Clarke transform
+~~~~~~~~~~~~~~~~
+
+  i_alpha = Sat24(R((2 ta - tb - tc) x CA, ADC_W + 3))
+
+  i_beta = Sat24(R((tb - tc) x CB, ADC_W + 3))
+
+Both carry the factor 1/K, so the rotator needs no gain correction.
+
+Rotator
+~~~~~~~
+
+The rotator turns a vector (x, y) of datapath values by an advanced angle phi
+(20 bits, counterclockwise). It works on 27-bit values X and Y (1 pu = 2^23)
+and a 26-bit residual angle Z (2^26 per turn):
+
+1. X = 8 x, Y = 8 y.
+2. The two top bits of phi select a turn by 0, 90, 180 or 270 degrees:
+   (X, Y) becomes (X, Y), (-Y, X), (-X, -Y) or (Y, -X).
+   Z = 64 x (phi mod 2^18).
+3. For i = 0 to 23, with d = +1 when Z >= 0 and -1 otherwise:
+   X' = X - d x R(Y, i), Y' = Y + d x R(X, i), Z' = Z - d x A[i].
+4. The outputs are Sat24(R(X, 3)) and Sat24(R(Y, 3)).
+
+The vector grows by K. The inputs of both passes stay below 4 pu in
+magnitude, so no value overflows. The rotator takes one vector per cycle.
+
+Park pass
+~~~~~~~~~
+
+  (id, iq) = rotate((i_alpha, i_beta), (-16 x theta) mod 2^20)
+
+Advanced angle, limit and decoupling
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With N = P cycles per update when D = 1 and N = 2P otherwise:
+
+  theta_adv = (16 x theta + R(omega x ADVANCE x N, 24)) mod 2^20
+
+  vdc = v x 2^(20 - ADC_W)
+
+  V_max = R(vdc x MOD_LIMIT, 16)
+
+With CTRL.DECOUPLE = 1 the feed-forward terms are
+
+  wld = Sat24(R(omega x LD, 4)), wlq = Sat24(R(omega x LQ, 4)), wpsi = Sat24(R(omega x PSI, 4))
+
+  ff_d = Sat24(-R(wlq x iq, 20)), ff_q = Sat24(R(wld x id, 20) + wpsi)
+
+and with CTRL.DECOUPLE = 0 both are zero.
+
+PI controllers
+~~~~~~~~~~~~~~
+
+For each axis x (d with KP_D and KI_D, q with KP_Q and KI_Q), with the
+reference ref = 64 x IREF field:
+
+  e = Sat24(ref - i), P = Sat24(R(e x KP, 12)), I' = Sat40(I + e x KI)
+
+  u = Sat24(P + R(I', 16) + ff)
+
+I is the integrator, whose 16 extra fraction bits keep the whole of KI x e,
+so an error of one LSB still integrates.
+
+Voltage limit
+~~~~~~~~~~~~~
+
+The d axis has priority:
+
+  vd = u_d clamped to -V_max .. V_max
+
+  L_q = floor(sqrt(V_max^2 - vd^2)), computed one bit per cycle
+
+  vq = u_q clamped to -L_q .. L_q
+
+An axis is held when its candidate lies beyond its limit and its error drives
+further into the limit (u > limit and e > 0, or u < -limit and e < 0). The
+integrator of an axis that is not held takes I', and that of a held axis
+keeps I. The integrators are written before the next update can start.
+
+Inverse Park pass and modulation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+  (v_alpha, v_beta) = rotate((vd, vq), theta_adv)
+
+  p = R(v_beta x S3, 24), h = R(v_alpha, 1)
+
+  va = v_alpha, vb = p - h, vc = -p - h
+
+  v0 = -R(max(va, vb, vc) + min(va, vb, vc), 1), w_x = v_x + v0
+
+The reciprocal of the DC-link sample uses no divider. With v' = max(v, 1),
+n is the number of shifts that bring the leading one of v' to bit ADC_W - 1,
+M = v' x 2^(n + 16 - ADC_W) (so 2^15 <= M < 2^16) and k is bits 14 to 10 of
+M. Starting from y = SEED[k], two Newton steps give
+
+  t = R(M x y, 15), y = R(y x (2^25 - t), 24)
+
+and then
+
+  q = R(y x INVK, 24), g = R(q x P, 16)
+
+  C_x = floor(P / 2) + R(w_x x g, 27 - n), clamped to 0 .. P
+
+This is P / 2 + (v_x + v0) x P / v_dc with v_dc in pu, the 1/K of the inverse
+Park pass folded into g. Last, the minimum pulse is applied. A value C with
+0 < C < MIN_PULSE becomes 0 if 2C < MIN_PULSE and MIN_PULSE otherwise, and a
+value with 0 < P - C < MIN_PULSE becomes P if 2(P - C) < MIN_PULSE and
+P - MIN_PULSE otherwise. Because every half-period obeys this, a pulse that
+spans an update point is also either absent or at least MIN_PULSE long. The
+three values, P and D form the pending set.
+
+Modes
+~~~~~
+
+The effective mode selects where an update starts. CURRENT runs every step.
+VOLTAGE takes u_d = 64 x VD_REF and u_q = 64 x VQ_REF in place of the PI
+outputs, applies the voltage limit and leaves the integrators unchanged. DUTY
+computes as VOLTAGE and then replaces C_a, C_b and C_c by DUTY_A, DUTY_B and
+DUTY_C clamped to 0 .. P, before the minimum pulse. The checks and trips work
+in every mode. The integrators are zero in every cycle in which the block is
+not RUNNING or the effective mode is not CURRENT, so they are cleared whenever
+CURRENT is entered and on a trip. A change of mode with an update in flight
+lets that update finish in its old mode.
+
+When the pending set is complete, the registers ID_MEAS, IQ_MEAS (id, iq),
+VD_CMD, VQ_CMD (vd, vq, each R(x, 6) saturated to 18 bits), VDC (v) and THETA
+(theta_adv) take the values of the update, COUNT_UPDATES counts and
+EVENTS.UPDATE is set. An update in flight when the block leaves RUNNING is
+abandoned: it completes no set, writes no register and leaves the integrators
+cleared.
+
+FOC Pending and Active Sets
+---------------------------
+
+A pending set is complete in the cycle in which it first shows in
+STATUS.PENDING. At an update point u the pending set that is complete in cycle
+u - 1 becomes the active set, unless its PERIOD or DOUBLE differs from the
+carrier's and u is a peak, in which case it waits for the next valley. At a
+valley the carrier takes the PERIOD and DOUBLE of the set it loads, so compare
+values always run against the PERIOD they were computed for. A pending set is
+replaced by the next complete set if it has not been loaded.
+
+LATE is set at an update point u when an update is in flight in cycle u - 1,
+so a set completed in the cycle of an update point waits for the following
+point and is counted. The active set is held until the next load and is shown
+in CMP_A, CMP_B, CMP_C and CMP_PERIOD. When the block leaves RUNNING the
+pending and active sets are discarded.
+
+FOC Protection
+--------------
+
+The trip causes are listed below with their bit in TRIP.
+
+=== ============== =========== ===========================================================
+Bit Cause          Source      Condition
+=== ============== =========== ===========================================================
+0   HARDWARE       trip unit   trip_ni low for TRIP_FILTER consecutive cycles after its
+                               two-flop synchronizer
+1   OVERCURRENT    sense       FOC Sample Path
+2   PHASE_SUM      sense       FOC Sample Path
+3   VDC_HIGH       sense       FOC Sample Path
+4   VDC_LOW        sense       FOC Sample Path
+5   SAMPLE_TIMEOUT sense       FOC Sample Path
+6   POSITION       sense       FOC Sample Path
+7   SOFTWARE       registers   Write of the software trip key to TRIP_CLEAR
+=== ============== =========== ===========================================================
+
+A cause asserted in cycle c is latched in TRIP from cycle c + 1, and the block
+is TRIPPED from cycle c + 1. TRIP.FIRST holds the lowest-numbered cause among
+those asserted in the first cycle, and later causes only add bits. On a trip
+CTRL.ENABLE is cleared, the integrators are cleared and the dead-band units
+receive the safe-state request from the trip latch. HARDWARE always selects
+OFF. Every other cause selects CTRL.SAFE_STATE (OFF, ASC_LOW or ASC_HIGH,
+reset value OFF). A latched HARDWARE overrides the safe state of other causes.
+In OFF both switches of every leg are off in the cycle after the request. In
+ASC_LOW the high sides are off in that cycle and the low sides come on
+DEADTIME cycles later, and ASC_HIGH is the mirror image. An over-current set
+arriving in cycle a therefore turns every switch off by cycle a + 3 in safe
+state OFF.
+
+``trip_ni`` cuts all six gate outputs with no clock edge involved. It sets a
+cut flop asynchronously, and that flop drives one AND cell on each gate pin.
+The cut is released at a clock edge only when the synchronized ``trip_ni`` is
+high in the cycle before and either HARDWARE is not latched or all six gate
+flops are off in that cycle. A short glitch therefore only removes on-time,
+and a pulse long enough to latch HARDWARE never lets a gate come back on. The
+filter latches HARDWARE at most TRIP_FILTER + 3 cycles after ``trip_ni``
+falls. HARDWARE and SOFTWARE trip the block in every run state, the sense
+causes only while RUNNING.
+
+A write of the clear key to TRIP_CLEAR succeeds only if no cause is asserted
+in that cycle and the synchronized ``trip_ni`` is high. It clears TRIP, and a
+TRIPPED block becomes STOPPED (all gates off) in the next cycle. Otherwise the
+write completes with PSLVERR and changes nothing, so a new cause in the cycle
+of a clear wins. From STOPPED, CTRL.ENABLE starts the block at the next
+valley. STRAY, OVERRUN and LATE are events, not trips. They set their EVENTS
+bit and counter and can raise ``irq_o``.
+
+FOC Register Access
+-------------------
+
+The registers are 32 bits wide and word aligned on a 12-bit APB4 address.
+PREADY is high in every cycle out of reset, so every access completes in its
+first access phase cycle, and PPROT is ignored. The following accesses are
+refused. A refused access completes with PSLVERR high and changes nothing.
+
+* any access to an unmapped address (including PADDR[1:0] other than zero);
+* a write with PSTRB other than 0xF, or to a read-only register;
+* a write to a locked register or field while LOCK is set;
+* a write to a stopped-only register or field while the block is not STOPPED;
+* a value outside the range given in the map (including a MODE or
+  SAFE_STATE of 3);
+* a CTRL write with ENABLE = 1 while TRIPPED;
+* a TRIP_CLEAR write of a value other than the two keys, or of the clear key
+  while a cause is asserted or ``trip_ni`` is low.
+
+A field of a CTRL write is locked or stopped-only only when the write changes
+it. PRDATA is zero in every cycle except one that completes an error-free
+read. Reserved bits read zero and ignore written values.
+
+FOC Register Map
+----------------
+
+The register map is listed below. L marks a register locked by LOCK, S a
+register that can be written only while STOPPED. RW1S bits are set by writing
+one, W1C bits are cleared by writing one, and a write of any value clears a WC
+register.
+
+====== ============== ==== ===== ==================================================================
+Offset Register       Type Flags Fields and reset values
+====== ============== ==== ===== ==================================================================
+0x000  ID             RO         0x464F_4301
+0x004  HWCFG          RO         [4:0] ADC_W
+0x008  CTRL           RW         [0] ENABLE, [2:1] MODE (0 CURRENT, 1 VOLTAGE, 2 DUTY),
+                                 [3] DOUBLE, [4] THREE_PHASE (S), [5] DECOUPLE,
+                                 [7:6] SAFE_STATE (0 OFF, 1 ASC_LOW, 2 ASC_HIGH) (L, S),
+                                 [8] IE_TRIP, [12:9] IE_EVENTS (bit order of EVENTS), reset 0
+0x00C  LOCK           RW1S       [0] LOCK, cleared only by reset
+0x010  STATUS         RO         [1:0] STATE, [3:2] MODE in effect, [4] BUSY, [5] TRIP_N
+                                 (synchronized trip_ni), [6] ACTIVE (an active set is loaded),
+                                 [7] PENDING
+0x014  TRIP           RO         [7:0] CAUSES, [10:8] FIRST (valid while CAUSES is nonzero)
+0x018  TRIP_CLEAR     WO         0x5AFE_C1EA clears, 0xA5A5_0FF0 is the software trip, reads 0
+0x01C  EVENTS         W1C        [0] STRAY, [1] OVERRUN, [2] LATE, [3] UPDATE
+0x020  PERIOD         RW   L     [15:0] 256 to 65535, at least 2 x MIN_PULSE and above
+                                 TRIG_DELAY, reset 16650
+0x024  DEADTIME       RW   L S   [11:0] 1 to 4095, reset 100
+0x028  MIN_PULSE      RW   L S   [11:0] 0 to 4095, at most PERIOD / 2, reset 200
+0x02C  TRIG_DELAY     RW         [15:0] below PERIOD, reset 0
+0x030  SAMPLE_TIMEOUT RW   L S   [15:0] 1 to 65535, reset 1000
+0x034  TRIP_FILTER    RW   L S   [11:0] 1 to 4095, reset 4
+0x040  OFFSET_A       RW         [15:0] signed, ADC LSB, reset 0
+0x044  OFFSET_B       RW         [15:0] signed, reset 0
+0x048  OFFSET_C       RW         [15:0] signed, reset 0
+0x050  OC_LIMIT       RW   L S   [15:0] ADC LSB, reset 0xFFFF
+0x054  SUM_LIMIT      RW   L S   [15:0] ADC LSB, reset 0xFFFF
+0x058  VDC_MIN        RW   L S   [15:0] ADC LSB, reset 0
+0x05C  VDC_MAX        RW   L S   [15:0] ADC LSB, reset 0xFFFF
+0x060  KP_D           RW         [15:0] reset 0
+0x064  KI_D           RW         [15:0] reset 0
+0x068  KP_Q           RW         [15:0] reset 0
+0x06C  KI_Q           RW         [15:0] reset 0
+0x070  IREF           RW         [15:0] ID_REF, [31:16] IQ_REF, signed, reset 0
+0x074  VREF           RW         [15:0] VD_REF, [31:16] VQ_REF, signed, reset 0
+0x078  DUTY_A         RW         [15:0] compare value, reset 0
+0x07C  DUTY_B         RW         [15:0] reset 0
+0x080  DUTY_C         RW         [15:0] reset 0
+0x084  LD             RW         [15:0] reset 0
+0x088  LQ             RW         [15:0] reset 0
+0x08C  PSI            RW         [15:0] reset 0
+0x090  ADVANCE        RW         [15:0] reset 0x1800
+0x094  MOD_LIMIT      RW         [15:0] reset 37837
+0x0A0  ID_MEAS        RO         [17:0] id of the last update, sign-extended
+0x0A4  IQ_MEAS        RO         [17:0] iq, sign-extended
+0x0A8  VD_CMD         RO         [17:0] vd, sign-extended
+0x0AC  VQ_CMD         RO         [17:0] vq, sign-extended
+0x0B0  VDC            RO         [15:0] DC-link sample of the last update
+0x0B4  THETA          RO         [19:0] advanced angle of the last update
+0x0B8  CMP_A          RO         [15:0] active compare value of leg a
+0x0BC  CMP_B          RO         [15:0] leg b
+0x0C0  CMP_C          RO         [15:0] leg c
+0x0C4  CMP_PERIOD     RO         [15:0] PERIOD of the carrier, [16] DOUBLE of the carrier
+0x0D0  COUNT_UPDATES  WC         Completed updates, saturating, a write clears it
+0x0D4  COUNT_LATE     WC         LATE events, saturating, a write clears it
+0x0D8  COUNT_DROPPED  WC         STRAY and OVERRUN sets, saturating, a write clears it
+====== ============== ==== ===== ==================================================================
+
+``irq_o`` is high while any EVENTS bit is set whose IE_EVENTS bit is set, or
+while TRIP.CAUSES is nonzero and IE_TRIP is set. A W1C write to EVENTS in the
+cycle in which an event sets the same bit leaves it set. A counter write in
+the cycle of a count clears it and the count is lost.
+
+FOC Requests That Meet
+----------------------
+
+The outcome wherever two requests meet on one resource is listed below.
+
+============================================= =====================================================
+Requests                                      Outcome
+============================================= =====================================================
+Sample set while an update is in flight       Dropped as OVERRUN, checked
+Sample set with no conversion pending         Dropped as STRAY, checked while RUNNING
+Pending set completed in the cycle of an      Waits for the next update point, LATE
+update point
+PERIOD written in the cycle of a valley       Takes effect at the following valley
+Trip cause in the cycle of a TRIP_CLEAR       Trip wins, the clear is refused with PSLVERR
+Trip cause in the cycle of an ENABLE write    Trip wins, ENABLE stays clear
+trip_ni low during a dead time or an active   All gates off at once, HARDWARE latched, safe state OFF
+short circuit
+Mode change with an update in flight          The update finishes in its old mode, the new mode
+                                              starts with the next update
+Trigger while a conversion is pending         SAMPLE_TIMEOUT at once
+Register write and the copy of an update      Used when it completes by cycle a + 1 of the update's
+                                              sample set
+Event and W1C clear of its bit                The event wins
+============================================= =====================================================
+
+FOC Reset
+---------
+
+``rst_ni`` resets every control register. While it is low all six gate
+outputs are off (the gate flops reset asynchronously), ``adc_trig_o`` is low,
+no sample set is taken, ``pready_o`` is low and ``state_o`` is STOPPED. After
+reset the block is STOPPED with the carrier running from a valley, PERIOD at
+its reset value and LOCK clear. A reset in mid-update drops the update, and a
+reset during a dead time or an active short circuit turns every gate off at
+once. The reset is asserted asynchronously and must be released synchronously
+to ``clk_i``. ``pready_o`` rises in the first cycle after reset.
+
+FOC Budgets
+-----------
+
+The figures below are the specification's. They are measured by tests at the
+top level and reported in the README with the make target that measured them.
+
+====================== ===================================================================
+Item                   Budget
+====================== ===================================================================
+Clock                  333 MHz (3.0 ns) on ASAP7, every corner
+Update latency         adc_valid_i to a complete pending set, at most 128 cycles
+Update rate            One update per update point with DOUBLE at every PERIOD from 256,
+                       whenever the set arrives at least 129 cycles before the next point
+Digital trip           Over-current set (adc_valid_i) to every switch off, at most 4
+                       cycles in safe state OFF
+Hardware trip          Every gate off with the clock stopped, HARDWARE latched within
+                       TRIP_FILTER + 3 cycles, no gate on again after a latched pulse
+Dead time              Never both on, at least DEADTIME cycles off on every hand-over,
+                       exactly DEADTIME for a hand-over that is not cut short
+Accuracy               RTL equal to the model, id and iq within 1 LSB of the 18-bit
+                       format, compare values in VOLTAGE mode within 2 counts
+Size                   Below 40,000 cells at the default build
+====================== ===================================================================
+
+The accuracy figures are taken against a double-precision evaluation of the
+same formulas without rounding (Clarke, rotation by theta or theta_adv as
+reals, modulation with the exact reciprocal), on random operating points with
+every trimmed current within the ADC range, the DC link between half and full
+scale, any angle, speed, ADVANCE and PERIOD, and MIN_PULSE at 0.
