@@ -3,7 +3,7 @@
 rtl/scu/tks_pkg.sv
 rtl/scu/tks_cordic_pkg.sv
 rtl/scu/tks_rma_pkg.sv
-rtl/scu/tks_safe_and.sv
+rtl/common/tks_safe_and.sv
 rtl/scu/tks_safe_or.sv
 rtl/scu/tks_delay.sv
 rtl/scu/tks_enc_frontend.sv

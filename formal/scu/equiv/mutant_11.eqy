@@ -29,7 +29,7 @@ read_slang -D SYNTHESIS -I gold/rtl/common --top tks_scu \
   gold/rtl/scu/tks_rma_pkg.sv \
   gold/rtl/common/tks_rst_sync.sv \
   gold/rtl/common/tks_sync2.sv \
-  gold/rtl/scu/tks_safe_and.sv \
+  gold/rtl/common/tks_safe_and.sv \
   gold/rtl/scu/tks_safe_or.sv \
   gold/rtl/scu/tks_delay.sv \
   gold/rtl/scu/tks_enc_frontend.sv \
@@ -74,7 +74,7 @@ read_slang -D SYNTHESIS -I gate/rtl/common --top tks_scu \
   gate/rtl/scu/tks_rma_pkg.sv \
   gate/rtl/common/tks_rst_sync.sv \
   gate/rtl/common/tks_sync2.sv \
-  gate/rtl/scu/tks_safe_and.sv \
+  gate/rtl/common/tks_safe_and.sv \
   gate/rtl/scu/tks_safe_or.sv \
   gate/rtl/scu/tks_delay.sv \
   gate/rtl/scu/tks_enc_frontend.sv \
