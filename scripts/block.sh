@@ -7,6 +7,7 @@
 case ${block:-} in
   scu)      params=(SAMPLE_W HAS_DIVERSE HAS_CHAL_RESP HAS_ENC1) ;;
   lockstep) params=(SKEW NSTATE QUEUE_DEPTH) ;;
+  foc)      params=(ADC_W) ;;
   *)
     echo "$(basename "$0"): unknown block '${block:-}'" >&2
     exit 1
