@@ -302,3 +302,28 @@ M4 The models' read limit (fewer than              High     A read is issued onl
    ten quick reads overflow the read-response               rules fixed by the models)
    buffer, found by the data port testbench
 == =============================================== ======== ============================================ ==============================================
+
+Review of the Landed Lockstep RTL
+=================================
+
+The RTL and tests of the complete checker were read against the datasheet
+before release. The findings, their fixes and the tests that cover them are
+listed below.
+
+== =============================================== ======== ============================================ ==============================================
+#  Failing case                                    Severity Fix                                          Test or run
+== =============================================== ======== ============================================ ==============================================
+R1 The checker alone is reset while the system     High     A response with nothing outstanding is       test_fetch_answers_owed_across_reset,
+   still owes answers. The first answer after the           dropped and sets CAUSE.FETCH_STRAY or        test_data_answers_owed_across_reset
+   reset wraps the outstanding count of its port,           CAUSE.DATA_STRAY, which raise irq_o. The
+   so the port never reads as idle again and the            count stays at zero
+   next drain ends in a fatal TIMEOUT
+R2 The checkpoint unit drives its parity error     Low      Port and its term at the top removed         make lint, make elab
+   output as a constant zero, because its staged
+   data is checked by SECDED at the restore read
+R3 The cover point of a read and a write of one    Low      Left out of the lockstep cover count, with   make coverage BLOCK=lockstep
+   address in one cycle of the RAM wrapper can              its reason, in scripts/coverage_report.py
+   never be hit, because the checkpoint reads the
+   shadow state only in RESTORE, when nothing
+   writes it (asserted)
+== =============================================== ======== ============================================ ==============================================

@@ -1138,6 +1138,14 @@ bus unchanged when the stored value fails its check later, and the checker
 rolls back or stops as the protection table states. The fetch port keeps the
 same kind of spare copy of its held request.
 
+Each port counts the requests the system has taken and not yet answered. A
+response that arrives on a system bus while its count is zero (a system that
+was not reset with the checker, or a faulty interconnect) is a stray response.
+It is dropped, reaches neither core and leaves the count at zero.
+CAUSE.FETCH_STRAY or CAUSE.DATA_STRAY is set and ``irq_o`` is raised, and the
+checker keeps running. A stray response that arrives while other requests are
+outstanding cannot be told from their answers.
+
 Core Contract
 ~~~~~~~~~~~~~
 
@@ -1697,7 +1705,8 @@ Offset Register         Access Reset        Fields
 0x018  STATUS           RO     0            [2:0] STEP, [5:4] SELFTEST state, [8] LOCK,
                                             [9] INJECT armed
 0x01C  CAUSE            W1C    0            [3:0] MISMATCH per group, [4] ROLLBACK,
-                                            [5] CORRECTED, [6] PARITY, [7] BUS_ERROR, W1C.
+                                            [5] CORRECTED, [6] PARITY, [7] BUS_ERROR,
+                                            [9] FETCH_STRAY, [10] DATA_STRAY, W1C.
                                             [8] FATAL, [15:12] FATAL_CAUSE, read-only
 0x020  RETRY            RW L   0x01000003   [7:0] LIMIT, [31:16] WINDOW
 0x024  BUS_TIMEOUT      RW L   0x00001000   [23:0] drain time-out in cycles
@@ -1721,8 +1730,9 @@ A word address A lies in window n when MEM_BASE[n].ENABLE is set and
 (A xor BASE) and MASK is zero in bits [31:2]. Bit 1 of MEM_BASE and bits
 [1:0] of MEM_MASK read as zero. Windows beyond MEM_WINDOWS are unmapped.
 
-``irq_o`` is high while ``fatal_o`` is high, while CAUSE.BUS_ERROR is set, or
-while a bit of CAUSE[6:0] is set whose CTRL.IRQ_EN bit is set. A write of
+``irq_o`` is high while ``fatal_o`` is high, while CAUSE.BUS_ERROR,
+CAUSE.FETCH_STRAY or CAUSE.DATA_STRAY is set, or while a bit of CAUSE[6:0] is
+set whose CTRL.IRQ_EN bit is set. A write of
 INJECT whose BIT lies beyond the payload of its group, or a write of GROUP 3
 with BIT at or above AUX_OUT_W, completes with PSLVERR and arms nothing.
 SELFTEST.STATE codes are 0 IDLE, 1 RUNNING, 2 PASS and 3 FAIL. MISMATCH_GROUP
@@ -1744,7 +1754,7 @@ core SKEW cycles later. The cores must be reset with the checker. A reset in
 mid-traffic drops everything queued, including committed writes, and a
 request presented on a system bus is withdrawn. The system buses must be reset
 with the checker, because a response owed at the reset is not expected after
-it. The reset is asserted asynchronously and must be released synchronously
+it. A response that still arrives is a stray response (see Buses above). The reset is asserted asynchronously and must be released synchronously
 to ``clk_i``.
 
 Requests Meeting on One Resource

@@ -19,6 +19,16 @@ WAIVER = re.compile(r'(?P<file>[\w./]+)\s+"(?P<first>[^"]+)"(?:\s+to\s+"(?P<last
 COVER = re.compile(r"`TKS_COVER\(\s*(\w+)")
 COVER_LOOKBACK = 5
 
+# Cover points that a block cannot reach, by file and name, with the reason.
+# They are listed apart and left out of the count, and a hit fails the report.
+UNREACHABLE_COVERS = {
+    "lockstep": {
+        ("tks_ram_1r1w.sv", "c_collision"):
+            "the checkpoint reads the shadow state only in RESTORE, when nothing writes it "
+            "(a_restore_no_write in tks_ls_checkpoint.sv)",
+    },
+}
+
 
 class CoverageError(Exception):
     pass
@@ -211,9 +221,21 @@ def main():
 
         print("\ncover points:")
         covers = cover_points(args.user)
-        for name, label, count in covers:
+        unreachable = UNREACHABLE_COVERS.get(args.block, {})
+        missing = sorted(set(unreachable) - {(name, label) for name, label, _ in covers})
+        if missing:
+            raise CoverageError(f"unreachable cover points not in the tracefile: {missing}")
+        counted = [cover for cover in covers if cover[:2] not in unreachable]
+        for name, label, count in counted:
             print(f"  {name:24s} {label:28s} {count:>9d}{'' if count else '  never hit'}")
-        print(f"  {sum(count > 0 for _, _, count in covers)} of {len(covers)} hit")
+        print(f"  {sum(count > 0 for _, _, count in counted)} of {len(counted)} hit")
+        for name, label, count in covers:
+            if (name, label) in unreachable:
+                print(f"  left out: {name} {label}, {unreachable[name, label]}")
+                if count:
+                    print(f"coverage: {label} of {name} was hit {count} times, but is listed as "
+                          f"unreachable", file=sys.stderr)
+                    failed = True
 
         if args.events:
             files, events = random_events(args.events)

@@ -73,7 +73,9 @@
 #define TKS_LS_CAUSE_CORRECTED            (1u << 5)
 #define TKS_LS_CAUSE_PARITY               (1u << 6)
 #define TKS_LS_CAUSE_BUS_ERROR            (1u << 7)
-#define TKS_LS_CAUSE_W1C_MASK             0xFFu
+#define TKS_LS_CAUSE_FETCH_STRAY          (1u << 9)
+#define TKS_LS_CAUSE_DATA_STRAY           (1u << 10)
+#define TKS_LS_CAUSE_W1C_MASK             0x6FFu
 #define TKS_LS_CAUSE_FATAL                (1u << 8)
 #define TKS_LS_CAUSE_FATAL_CAUSE_SHIFT    12u
 #define TKS_LS_CAUSE_FATAL_CAUSE_MASK     (0xFu << 12)

@@ -566,6 +566,12 @@ class Bench:
         # Clock the cores and the system with what the edge will see
         if self.in_reset:
             return
+
+        # An answer with nothing outstanding is dropped by the checker and
+        # recorded in CAUSE
+        answers = {"fetch": sample.fetch_answer, "data": sample.data_answer}
+        stray = {bus: answer is not None and self.outstanding[bus] == 0
+                 for bus, answer in answers.items()}
         if self.lead is not None:
             self.lead.clock(lead_in)
         if self.trail is not None:
@@ -581,10 +587,11 @@ class Bench:
                                         request["addr"], request["be"],
                                         request["wdata"] if request["write"]
                                         else request["rdata"]))
-        if sample.fetch_answer:
-            self.outstanding["fetch"] -= 1
-        if sample.data_answer:
-            self.outstanding["data"] -= 1
+        for bus, answer in answers.items():
+            if stray[bus]:
+                self.model.stray_response(bus)
+            elif answer is not None:
+                self.outstanding[bus] -= 1
 
     # -------------------------------------------------------------------------
     # System bus protocol
@@ -672,7 +679,7 @@ class Bench:
         self._take_issues(cycle - 1)
         if flush and (lead_in.data_rsp_valid or lead_in.fetch_rsp_valid):
             self.error("response delivered to the lead core in the flush cycle")
-        if sample.data_answer and self.track_order:
+        if sample.data_answer and self.track_order and self.outstanding["data"]:
             try:
                 self.dport.system_response(sample.data_answer[1], sample.data_answer[2])
             except cm.OrderError as failure:

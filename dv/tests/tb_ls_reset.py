@@ -2,8 +2,6 @@
 # tb_ls_reset.py : lockstep reset alone, in traffic and in recovery
 # =============================================================================
 
-import os
-
 import cocotb
 from cocotb.triggers import FallingEdge, Timer
 
@@ -292,35 +290,51 @@ async def test_checkpoint_pc_after_reset(dut):
     bench.check()
 
 
-# Known issue, listed in the README: the datasheet requires the system buses to
-# be reset with the checker, and a system that still answers requests accepted
-# before a reset of the checker alone stops the simulation on the fetch port's
-# response assertion, so the test runs only when TKS_LS_KNOWN_ISSUES is 1.
-@cocotb.test(skip=os.environ.get("TKS_LS_KNOWN_ISSUES") != "1")
-async def test_system_answers_owed_across_reset(dut):
-    """Answers owed from before a reset arrive in the first cycles after it."""
+async def answers_owed_across_reset(dut, bus):
+    """Answers owed from before a reset of the checker alone arrive on one bus in the
+    first cycles after it. The checker drops them, records them in CAUSE and runs on."""
     ops = traffic()
     bench = await start_bench(dut, ops=ops, core_options=WIDE,
                                fetch_latency=lambda request: 6,
                                data_latency=lambda request: 6)
     ResetWatch(bench)
-    await bench.until(lambda: bench.data_bus.owed and bench.fetch_bus.owed, 2000,
-                      "answers owed on both buses")
-    owed = {"fetch": list(bench.fetch_bus.answers), "data": list(bench.data_bus.answers)}
+    target = bench.fetch_bus if bus == "fetch" else bench.data_bus
+    await bench.until(lambda: target.owed >= 2, 2000, f"answers owed on the {bus} bus")
+    owed = list(target.answers)
     release = await reset_now(bench, cycles=1)
-    bench.track_order = False
+    before = len(bench.sys_events)
 
-    # The system was not reset, so it answers what it owes, from the first cycle
-    for bus in ("fetch", "data"):
-        target = bench.fetch_bus if bus == "fetch" else bench.data_bus
-        for number, (due, data, error, request) in enumerate(owed[bus]):
-            target.answers.append((release + number, data, error, request))
+    # The system was not reset, so it answers what it owes from the first cycle
+    for number, (_due, data, error, request) in enumerate(owed):
+        target.answers.append((release + number, data, error, request))
     bench.system.device.counter = 0
     bench.system.memory.clear()
     await bench.program_windows()
     await bench.until(bench.done, 6000, "script end after reset")
     await bench.cycles(20)
     check_start(bench, release)
+    check_rerun(bench, ops, before)
     if bench.samples[-1].fatal:
-        bench.error("fatal_o after answers owed across a reset")
+        bench.error(f"fatal_o after {bus} answers owed across a reset")
+    cocotb.log.info(f"{len(owed)} {bus} answers owed across the reset, first at {release}")
+
+    # Recorded in CAUSE with irq_o, and cleared by software
+    await bench.read_checked(cm.CAUSE)
+    if bench.samples[-1].irq != int(bench.model.irq) or not bench.model.irq:
+        bench.error(f"irq_o {bench.samples[-1].irq} after stray {bus} answers")
+    await bench.write_checked(cm.CAUSE, cm.CAUSE_STRAY)
+    await bench.cycles(2)
+    await bench.read_checked(cm.CAUSE)
+    if bench.samples[-1].irq != int(bench.model.irq):
+        bench.error(f"irq_o {bench.samples[-1].irq} after CAUSE was cleared")
     bench.check()
+
+
+@cocotb.test()
+async def test_fetch_answers_owed_across_reset(dut):
+    await answers_owed_across_reset(dut, "fetch")
+
+
+@cocotb.test()
+async def test_data_answers_owed_across_reset(dut):
+    await answers_owed_across_reset(dut, "data")

@@ -49,6 +49,7 @@ module tks_ls_dport_formal
   logic [  BeW-1:0] sys_be;
   logic [DataW-1:0] sys_wdata;
   logic             idle;
+  logic             stray;
   logic             parity_error;
   logic             fatal_queue;
   logic             fatal_device_read;
@@ -82,6 +83,7 @@ module tks_ls_dport_formal
       .sys_data_rsp_rdata_i(sys_data_rsp_rdata_i),
       .sys_data_rsp_error_i(sys_data_rsp_error_i),
       .idle_o              (idle),
+      .stray_o             (stray),
       .parity_error_o      (parity_error),
       .fatal_queue_o       (fatal_queue),
       .fatal_device_read_o (fatal_device_read),
@@ -755,6 +757,6 @@ module tks_ls_dport_formal
   end
 
   logic unused_outputs;
-  assign unused_outputs = ^{tag_q[1].answered, tag_q[1].be};
+  assign unused_outputs = ^{tag_q[1].answered, tag_q[1].be, stray};
 
 endmodule

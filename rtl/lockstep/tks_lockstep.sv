@@ -265,7 +265,8 @@ module tks_lockstep
   // Errors and events
   logic                            fetch_parity_error;
   logic                            data_parity_error;
-  logic                            checkpoint_parity_error;
+  logic                            fetch_stray;
+  logic                            data_stray;
   logic                            bus_error;
   logic          [      AddrW-1:0] bus_error_addr;
   fatal_req_t                      fatal_req;
@@ -414,6 +415,7 @@ module tks_lockstep
       .sys_fetch_rsp_data_i (sys_fetch_rsp_data_i),
       .sys_fetch_rsp_error_i(sys_fetch_rsp_error_i),
       .idle_o               (fetch_idle),
+      .stray_o              (fetch_stray),
       .parity_error_o       (fetch_parity_error)
   );
 
@@ -448,6 +450,7 @@ module tks_lockstep
       .sys_data_rsp_rdata_i(sys_data_rsp_rdata_i),
       .sys_data_rsp_error_i(sys_data_rsp_error_i),
       .idle_o              (data_idle),
+      .stray_o             (data_stray),
       .parity_error_o      (data_parity_error),
       .fatal_queue_o       (fatal_queue),
       .fatal_device_read_o (fatal_device_read),
@@ -482,7 +485,6 @@ module tks_lockstep
       .checkpoint_pc_double_o(checkpoint_pc_double),
       .instruction_done_o    (instruction_done),
       .idle_o                (checkpoint_idle),
-      .parity_error_o        (checkpoint_parity_error),
       .fatal_checkpoint_o    (fatal_checkpoint)
   );
 
@@ -509,8 +511,7 @@ module tks_lockstep
       .cfg_i(recovery_cfg),
       .mismatch_i(mismatch),
       .mismatch_group_i(mismatch_group),
-      .rollback_error_i      (fetch_parity_error || data_parity_error || checkpoint_parity_error ||
-                              compare_parity_error),
+      .rollback_error_i(fetch_parity_error || data_parity_error || compare_parity_error),
       .fatal_req_i(fatal_req),
       .fetch_idle_i(fetch_idle),
       .data_idle_i(data_idle),
@@ -551,8 +552,7 @@ module tks_lockstep
     events.mismatch = mismatch && step == StepRun ? mismatch_group : '0;
     events.rollback = event_rollback;
     events.corrected = event_corrected;
-    events.parity    = fetch_parity_error || data_parity_error || checkpoint_parity_error ||
-        compare_parity_error;
+    events.parity = fetch_parity_error || data_parity_error || compare_parity_error;
     events.bus_error = bus_error;
   end
 
@@ -590,6 +590,7 @@ module tks_lockstep
       .inject_pending_i(inject_pending),
       .events_i        (events),
       .bus_error_addr_i(bus_error_addr),
+      .stray_i         ({data_stray, fetch_stray}),
       .fatal_i         (fatal_o),
       .fatal_cause_i   (fatal_cause),
       .checkpoint_pc_i (checkpoint_pc),

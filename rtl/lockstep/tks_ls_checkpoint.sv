@@ -40,7 +40,6 @@ module tks_ls_checkpoint
     output logic             checkpoint_pc_double_o,
 
     output logic idle_o,
-    output logic parity_error_o,
     output logic fatal_checkpoint_o
 );
 
@@ -297,10 +296,6 @@ module tks_ls_checkpoint
 
   assign idle_o                 = staging_committed == '0;
   assign fatal_checkpoint_o     = index_error || overflow;
-
-  // Staged data travels as a code word and is corrected at the restore read,
-  // and an index error is fatal, so no error here starts a rollback.
-  assign parity_error_o         = 1'b0;
 
   // Fields not kept in the checkpoint
   logic unused_retire;

@@ -42,6 +42,7 @@ module tks_ls_dport
     input  logic             sys_data_rsp_error_i,
 
     output logic             idle_o,
+    output logic             stray_o,
     output logic             parity_error_o,
     output logic             fatal_queue_o,
     output logic             fatal_device_read_o,
@@ -476,7 +477,11 @@ module tks_ls_dport
   end
 
   assign issued_head = issued_q[0];
-  assign rsp_take    = sys_data_rsp_valid_i;
+
+  // A response with nothing outstanding (a system that was not reset with
+  // the checker) is dropped and reported, so the count cannot wrap.
+  assign rsp_take = sys_data_rsp_valid_i && (issued_count_q != '0);
+  assign stray_o = sys_data_rsp_valid_i && (issued_count_q == '0);
 
   issued_t                    issued_d    [MAX_OUTSTANDING];
   logic    [OutstandingW-1:0] issued_slot;
@@ -677,7 +682,7 @@ module tks_ls_dport
   `TKS_ASSERT_KNOWN(a_rsp_valid_known, clk_i, rst_ni, lead_data_rsp_o.valid)
   `TKS_ASSERT_KNOWN(a_idle_known, clk_i, rst_ni, idle_o)
   `TKS_ASSERT_KNOWN(a_errors_known, clk_i, rst_ni, {parity_error_o, fatal_queue_o,
-                                                    fatal_device_read_o, bus_error_o})
+                                                    fatal_device_read_o, bus_error_o, stray_o})
 
   // Bus rules on the system side
 
@@ -686,7 +691,8 @@ module tks_ls_dport
   `TKS_ASSERT(a_sys_payload_stable, clk_i, rst_ni,
               sys_data_req_valid_o && !sys_data_req_ready_i |=> $stable(bus_payload))
   `TKS_ASSERT(a_sys_bound, clk_i, rst_ni, accept |-> bus_room)
-  `TKS_ASSERT(a_sys_rsp_expected, clk_i, rst_ni, sys_data_rsp_valid_i |-> issued_count_q != '0)
+  `TKS_ASSERT(a_stray_not_delivered, clk_i, rst_ni,
+              stray_o |-> !deliver_bypass && !rbuf_push && !bus_error_o)
 
   // Ordering
   `TKS_ASSERT(
@@ -765,6 +771,7 @@ module tks_ls_dport
   `TKS_COVER(c_fatal_device_read, clk_i, rst_ni, fatal_device_read_o)
   `TKS_COVER(c_queue_full, clk_i, rst_ni, queue_valid[QUEUE_DEPTH-1])
   `TKS_COVER(c_bus_error, clk_i, rst_ni, bus_error_o)
+  `TKS_COVER(c_stray, clk_i, rst_ni, stray_o)
   `TKS_COVER(c_flush_keeps_committed, clk_i, rst_ni, flush_i && (|queue_committed))
 
 endmodule

@@ -29,6 +29,7 @@ module tks_ls_fetch
     input  logic             sys_fetch_rsp_error_i,
 
     output logic idle_o,
+    output logic stray_o,
     output logic parity_error_o
 );
 
@@ -113,7 +114,10 @@ module tks_ls_fetch
   logic [   OutstandingW-1:0] slot;
   logic                       rsp_take;
 
-  assign rsp_take = sys_fetch_rsp_valid_i;
+  // A response with nothing outstanding (a system that was not reset with
+  // the checker) is dropped and reported, so the count cannot wrap.
+  assign rsp_take = sys_fetch_rsp_valid_i && (outstanding_q != '0);
+  assign stray_o  = sys_fetch_rsp_valid_i && (outstanding_q == '0);
 
   always_comb begin
     owed_d = owed_q;
@@ -159,6 +163,7 @@ module tks_ls_fetch
   `TKS_ASSERT_KNOWN(a_lead_rsp_known, clk_i, rst_ni, lead_fetch_rsp_o.valid)
   `TKS_ASSERT_KNOWN(a_idle_known, clk_i, rst_ni, idle_o)
   `TKS_ASSERT_KNOWN(a_parity_known, clk_i, rst_ni, parity_error_o)
+  `TKS_ASSERT_KNOWN(a_stray_known, clk_i, rst_ni, stray_o)
 
   // Bus rules on the system side
   `TKS_ASSERT(a_sys_never_withdrawn, clk_i, rst_ni,
@@ -166,7 +171,7 @@ module tks_ls_fetch
   `TKS_ASSERT(a_sys_held_stable, clk_i, rst_ni,
               sys_fetch_req_valid_o && !sys_fetch_req_ready_i |=> !held_active || $stable
               (sys_fetch_req_addr_o))
-  `TKS_ASSERT(a_rsp_expected, clk_i, rst_ni, sys_fetch_rsp_valid_i |-> outstanding_q != '0)
+  `TKS_ASSERT(a_stray_not_delivered, clk_i, rst_ni, stray_o |-> !lead_fetch_rsp_o.valid)
   `TKS_ASSERT(a_no_overflow, clk_i, rst_ni,
               sys_take |-> outstanding_q != OutstandingW'(MAX_OUTSTANDING))
 
@@ -181,5 +186,6 @@ module tks_ls_fetch
   `TKS_COVER(c_rsp_dropped, clk_i, rst_ni, rsp_take && !owed_q[0])
   `TKS_COVER(c_full, clk_i, rst_ni, outstanding_q == OutstandingW'(MAX_OUTSTANDING))
   `TKS_COVER(c_held_parity, clk_i, rst_ni, parity_error_o)
+  `TKS_COVER(c_stray, clk_i, rst_ni, stray_o)
 
 endmodule

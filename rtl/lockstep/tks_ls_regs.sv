@@ -46,6 +46,7 @@ module tks_ls_regs
     input logic                      inject_pending_i,
     input event_t                    events_i,
     input logic      [    AddrW-1:0] bus_error_addr_i,
+    input logic      [          1:0] stray_i,
     input logic                      fatal_i,
     input fatal_e                    fatal_cause_i,
     input logic      [    AddrW-1:0] checkpoint_pc_i,
@@ -77,6 +78,7 @@ module tks_ls_regs
   localparam int unsigned StatusLock = 8;
   localparam int unsigned StatusInject = 9;
   localparam int unsigned CauseFatal = 8;
+  localparam int unsigned CauseStrayLsb = 9;
   localparam int unsigned CauseFatalCauseLsb = 12;
   localparam int unsigned SelftestStart = 0;
   localparam int unsigned SelftestStateLsb = 1;
@@ -258,6 +260,7 @@ module tks_ls_regs
   logic    [RetryWindowW-1:0] retry_window_q;
   logic    [ BusTimeoutW-1:0] bus_timeout_q;
   event_t                     cause_q;
+  logic    [             1:0] stray_q;
   logic    [       AddrW-1:0] bus_error_addr_q;
   inject_t                    inject_cfg_q;
   logic                       inject_write_q;
@@ -310,6 +313,16 @@ module tks_ls_regs
       cause_q <= (cause_q & ~event_t'(pwdata_i[EventW-1:0])) | events_i;
     end else begin
       cause_q <= cause_q | events_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stray_q <= '0;
+    end else if (writes(setup_q.sel, accept, SelCause)) begin
+      stray_q <= (stray_q & ~pwdata_i[CauseStrayLsb+:2]) | stray_i;
+    end else begin
+      stray_q <= stray_q | stray_i;
     end
   end
 
@@ -372,6 +385,7 @@ module tks_ls_regs
       SelCause: begin
         read_data[EventW-1:0]            = cause_q;
         read_data[CauseFatal]            = fatal_i;
+        read_data[CauseStrayLsb+:2]      = stray_q;
         read_data[CauseFatalCauseLsb+:4] = fatal_cause_i;
       end
       SelRetry: begin
@@ -437,7 +451,7 @@ module tks_ls_regs
 
   assign unused_inputs = ^pprot_i;
 
-  assign irq_o = fatal_i || cause_q.bus_error || (|(cause_q[IrqEnW-1:0] & irq_en_q));
+  assign irq_o = fatal_i || cause_q.bus_error || (|stray_q) || (|(cause_q[IrqEnW-1:0] & irq_en_q));
 
   // ==========================================================================
   // Assertions

@@ -57,7 +57,10 @@ CAUSE_CORRECTED = 1 << 5
 CAUSE_PARITY = 1 << 6
 CAUSE_BUS_ERROR = 1 << 7
 CAUSE_FATAL = 1 << 8
-CAUSE_EVENTS = 0xFF
+CAUSE_FETCH_STRAY = 1 << 9
+CAUSE_DATA_STRAY = 1 << 10
+CAUSE_STRAY = CAUSE_FETCH_STRAY | CAUSE_DATA_STRAY
+CAUSE_EVENTS = 0xFF | CAUSE_STRAY
 
 # -----------------------------------------------------------------------------
 # Register map
@@ -368,7 +371,7 @@ class CheckerModel:
 
     @property
     def irq(self):
-        return bool(self.fatal or self.cause & CAUSE_BUS_ERROR
+        return bool(self.fatal or self.cause & (CAUSE_BUS_ERROR | CAUSE_STRAY)
                     or self.cause & self.irq_en & 0x7F)
 
     def hwcfg(self, index):
@@ -624,6 +627,10 @@ class CheckerModel:
         """System error on a released write."""
         self.bus_err_addr = addr & MASK32
         self.raise_events(CAUSE_BUS_ERROR)
+
+    def stray_response(self, bus):
+        """System response on the fetch or data bus with nothing outstanding."""
+        self.raise_events(CAUSE_FETCH_STRAY if bus == "fetch" else CAUSE_DATA_STRAY)
 
     def drain_cycles(self, cycles):
         """DRAIN lasted this many cycles; more than BUS_TIMEOUT is fatal."""

@@ -650,6 +650,8 @@ def test_header_matches_model():
     assert values["CAUSE_CORRECTED"] == cm.CAUSE_CORRECTED
     assert values["CAUSE_PARITY"] == cm.CAUSE_PARITY
     assert values["CAUSE_BUS_ERROR"] == cm.CAUSE_BUS_ERROR
+    assert values["CAUSE_FETCH_STRAY"] == cm.CAUSE_FETCH_STRAY
+    assert values["CAUSE_DATA_STRAY"] == cm.CAUSE_DATA_STRAY
     assert values["CAUSE_FATAL"] == cm.CAUSE_FATAL
     assert (values["INJECT_ARM"] | values["INJECT_CORE_TRAIL"] | values["INJECT_GROUP_MASK"]
             | values["INJECT_BIT_MASK"]) == cm.REGISTERS[cm.INJECT][3]

@@ -48,6 +48,7 @@ module tks_ls_dport_unit
     input  logic        [DataW-1:0]          sys_data_rsp_rdata_i,
     input  logic                             sys_data_rsp_error_i,
     output logic                             idle_o,
+    output logic                             stray_o,
     output logic                             parity_error_o,
     output logic                             fatal_queue_o,
     output logic                             fatal_device_read_o,

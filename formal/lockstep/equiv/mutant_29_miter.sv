@@ -23,6 +23,7 @@ module mutant_29_miter
     input selftest_e                selftest_state_i,
     input event_t                   events_i,
     input logic      [   AddrW-1:0] bus_error_addr_i,
+    input logic      [         1:0] stray_i,
     input logic                     fatal_i,
     input fatal_e                   fatal_cause_i,
     input logic      [   AddrW-1:0] checkpoint_pc_i,
@@ -104,6 +105,7 @@ module mutant_29_miter
       .inject_pending_i(gold.inject_pending),
       .events_i        (events_i),
       .bus_error_addr_i(bus_error_addr_i),
+      .stray_i         (stray_i),
       .fatal_i         (fatal_i),
       .fatal_cause_i   (fatal_cause_i),
       .checkpoint_pc_i (checkpoint_pc_i),
@@ -176,6 +178,7 @@ module mutant_29_miter
       .inject_pending_i(gate.inject_pending),
       .events_i        (events_i),
       .bus_error_addr_i(bus_error_addr_i),
+      .stray_i         (stray_i),
       .fatal_i         (fatal_i),
       .fatal_cause_i   (fatal_cause_i),
       .checkpoint_pc_i (checkpoint_pc_i),
@@ -256,6 +259,7 @@ module mutant_29_miter
     assert (u_gold_regs.selftest_start_q == u_gate_regs.selftest_start_q);
     assert (u_gold_regs.cause_q == u_gate_regs.cause_q);
     assert (u_gold_regs.bus_error_addr_q == u_gate_regs.bus_error_addr_q);
+    assert (u_gold_regs.stray_q == u_gate_regs.stray_q);
     assert (u_gold_regs.mem_windows_q == u_gate_regs.mem_windows_q);
     assert (u_gold_inject.armed_q == u_gate_inject.armed_q);
     assert (u_gold_inject.armed_cfg_q == u_gate_inject.armed_cfg_q);
