@@ -2133,8 +2133,8 @@ and a 26-bit residual angle Z (2^26 per turn):
    X' = X - d x R(Y, i), Y' = Y + d x R(X, i), Z' = Z - d x A[i].
 4. The outputs are Sat24(R(X, 3)) and Sat24(R(Y, 3)).
 
-The vector grows by K. The inputs of both passes stay below 4 pu in
-magnitude, so no value overflows. The rotator takes one vector per cycle.
+The vector grows by K. The input vectors of both passes are shorter than 4 pu,
+so no value overflows. The rotator takes one vector per cycle.
 
 Park pass
 ~~~~~~~~~
