@@ -9,37 +9,37 @@ module tks_foc
 #(
     parameter int unsigned ADC_W = 12
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
     // APB4
-    input  logic              [ApbAddrW-1:0]      paddr_i,
-    input  logic                                  psel_i,
-    input  logic                                  penable_i,
-    input  logic                                  pwrite_i,
-    input  logic              [ApbDataW-1:0]      pwdata_i,
-    input  logic              [ApbStrbW-1:0]      pstrb_i,
-    input  logic              [           2:0]    pprot_i,
-    output logic                                  pready_o,
-    output logic              [ApbDataW-1:0]      prdata_o,
-    output logic                                  pslverr_o,
+    input  logic        [ApbAddrW-1:0] paddr_i,
+    input  logic                       psel_i,
+    input  logic                       penable_i,
+    input  logic                       pwrite_i,
+    input  logic        [ApbDataW-1:0] pwdata_i,
+    input  logic        [ApbStrbW-1:0] pstrb_i,
+    input  logic        [         2:0] pprot_i,
+    output logic                       pready_o,
+    output logic        [ApbDataW-1:0] prdata_o,
+    output logic                       pslverr_o,
     // ADC
-    output logic                                  adc_trig_o,
-    input  logic                                  adc_valid_i,
-    input  logic signed       [   ADC_W-1:0]      adc_ia_i,
-    input  logic signed       [   ADC_W-1:0]      adc_ib_i,
-    input  logic signed       [   ADC_W-1:0]      adc_ic_i,
-    input  logic              [   ADC_W-1:0]      adc_vdc_i,
+    output logic                       adc_trig_o,
+    input  logic                       adc_valid_i,
+    input  logic signed [   ADC_W-1:0] adc_ia_i,
+    input  logic signed [   ADC_W-1:0] adc_ib_i,
+    input  logic signed [   ADC_W-1:0] adc_ic_i,
+    input  logic        [   ADC_W-1:0] adc_vdc_i,
     // Rotor position
-    input  logic              [  AngleW-1:0]      pos_theta_i,
-    input  logic signed       [  SpeedW-1:0]      pos_omega_i,
-    input  logic                                  pos_valid_i,
+    input  logic        [  AngleW-1:0] pos_theta_i,
+    input  logic signed [  SpeedW-1:0] pos_omega_i,
+    input  logic                       pos_valid_i,
     // Gates
-    output logic              [ NumLegs-1:0]      pwm_high_o,
-    output logic              [ NumLegs-1:0]      pwm_low_o,
-    input  logic                                  trip_ni,
+    output logic        [ NumLegs-1:0] pwm_high_o,
+    output logic        [ NumLegs-1:0] pwm_low_o,
+    input  logic                       trip_ni,
     // System
-    output logic                                  irq_o,
-    output run_state_e                            state_o
+    output logic                       irq_o,
+    output run_state_e                 state_o
 );
 
   // ==========================================================================
@@ -53,58 +53,58 @@ module tks_foc
   // Internal connections
   // ==========================================================================
 
-  cfg_t                            cfg;
-  run_state_e                      state;
-  mode_e                           mode;
-  logic                            running;
-  logic                            tripped;
+  cfg_t                        cfg;
+  run_state_e                  state;
+  mode_e                       mode;
+  logic                        running;
+  logic                        tripped;
 
-  token_t                          token;
-  logic                            token_valid;
-  causes_t                         sense_causes;
-  causes_t                         all_causes;
-  logic                            stray;
-  logic                            overrun;
-  logic                            late;
-  logic                            sense_busy;
-  logic                            loop_busy;
-  logic                            update_busy;
+  token_t                      token;
+  logic                        token_valid;
+  causes_t                     sense_causes;
+  causes_t                     all_causes;
+  logic                        stray;
+  logic                        overrun;
+  logic                        late;
+  logic                        sense_busy;
+  logic                        loop_busy;
+  logic                        update_busy;
 
-  logic                            rot_in_valid;
-  logic signed        [ DataW-1:0] rot_in_x;
-  logic signed        [ DataW-1:0] rot_in_y;
-  logic               [AdvAngleW-1:0] rot_in_angle;
-  logic                            rot_out_valid;
-  logic signed        [ DataW-1:0] rot_out_x;
-  logic signed        [ DataW-1:0] rot_out_y;
+  logic                        rot_in_valid;
+  logic signed [    DataW-1:0] rot_in_x;
+  logic signed [    DataW-1:0] rot_in_y;
+  logic        [AdvAngleW-1:0] rot_in_angle;
+  logic                        rot_out_valid;
+  logic signed [    DataW-1:0] rot_out_x;
+  logic signed [    DataW-1:0] rot_out_y;
 
-  logic                            mod_start;
-  mod_job_t                        mod_job;
-  logic                            mod_vec_valid;
-  logic signed        [ DataW-1:0] mod_alpha;
-  logic signed        [ DataW-1:0] mod_beta;
-  logic                            set_done;
-  logic                            pending_valid;
-  cmp_set_t                        pending;
-  logic                            pending_take;
-  cmp_set_t                        active;
-  logic                            active_valid;
+  logic                        mod_start;
+  mod_job_t                    mod_job;
+  logic                        mod_vec_valid;
+  logic signed [    DataW-1:0] mod_alpha;
+  logic signed [    DataW-1:0] mod_beta;
+  logic                        set_done;
+  logic                        pending_valid;
+  cmp_set_t                    pending;
+  logic                        pending_take;
+  cmp_set_t                    active;
+  logic                        active_valid;
 
-  result_t                         result;
-  logic                            result_valid;
+  result_t                     result;
+  logic                        result_valid;
 
-  leg_req_e           [NumLegs-1:0] leg_req;
-  logic                            safe;
-  leg_req_e                        safe_req;
-  logic               [NumLegs-1:0] gate_high;
-  logic               [NumLegs-1:0] gate_low;
+  leg_req_e    [  NumLegs-1:0] leg_req;
+  logic                        safe;
+  leg_req_e                    safe_req;
+  logic        [  NumLegs-1:0] gate_high;
+  logic        [  NumLegs-1:0] gate_low;
 
-  causes_t                         trip_causes;
-  cause_e                          trip_first;
-  logic                            clear_ok;
-  logic                            trip_level;
-  logic                            software_trip;
-  logic                            trip_clear;
+  causes_t                     trip_causes;
+  cause_e                      trip_first;
+  logic                        clear_ok;
+  logic                        trip_level;
+  logic                        software_trip;
+  logic                        trip_clear;
 
   assign update_busy = sense_busy | loop_busy;
 
@@ -236,14 +236,14 @@ module tks_foc
 
   for (genvar leg = 0; leg < NumLegs; leg++) begin : g_leg
     tks_foc_deadband u_deadband (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .deadtime_i  (cfg.deadtime),
-        .req_i       (leg_req[leg]),
-        .safe_i      (safe),
-        .safe_req_i  (safe_req),
-        .gate_high_o (gate_high[leg]),
-        .gate_low_o  (gate_low[leg])
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .deadtime_i (cfg.deadtime),
+        .req_i      (leg_req[leg]),
+        .safe_i     (safe),
+        .safe_req_i (safe_req),
+        .gate_high_o(gate_high[leg]),
+        .gate_low_o (gate_low[leg])
     );
   end
 

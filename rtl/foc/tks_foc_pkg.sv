@@ -126,46 +126,46 @@ package tks_foc_pkg;
 
   typedef struct packed {
     // CTRL
-    logic                        enable;
-    mode_e                       mode;
-    logic                        double_update;
-    logic                        three_phase;
-    logic                        decouple;
-    safe_state_e                 safe_state;
-    logic                        irq_trip_en;
-    events_t                     irq_event_en;
+    logic                     enable;
+    mode_e                    mode;
+    logic                     double_update;
+    logic                     three_phase;
+    logic                     decouple;
+    safe_state_e              safe_state;
+    logic                     irq_trip_en;
+    events_t                  irq_event_en;
     // Timing
-    logic [PeriodW-1:0]          period;
-    logic [TimeW-1:0]            deadtime;
-    logic [TimeW-1:0]            min_pulse;
-    logic [PeriodW-1:0]          trig_delay;
-    logic [PeriodW-1:0]          sample_timeout;
-    logic [TimeW-1:0]            trip_filter;
+    logic [PeriodW-1:0]       period;
+    logic [TimeW-1:0]         deadtime;
+    logic [TimeW-1:0]         min_pulse;
+    logic [PeriodW-1:0]       trig_delay;
+    logic [PeriodW-1:0]       sample_timeout;
+    logic [TimeW-1:0]         trip_filter;
     // Sensing and protection
-    logic signed [LimitW-1:0]    offset_a;
-    logic signed [LimitW-1:0]    offset_b;
-    logic signed [LimitW-1:0]    offset_c;
-    logic [LimitW-1:0]           oc_limit;
-    logic [LimitW-1:0]           sum_limit;
-    logic [LimitW-1:0]           vdc_min;
-    logic [LimitW-1:0]           vdc_max;
+    logic signed [LimitW-1:0] offset_a;
+    logic signed [LimitW-1:0] offset_b;
+    logic signed [LimitW-1:0] offset_c;
+    logic [LimitW-1:0]        oc_limit;
+    logic [LimitW-1:0]        sum_limit;
+    logic [LimitW-1:0]        vdc_min;
+    logic [LimitW-1:0]        vdc_max;
     // Controller
-    logic [GainW-1:0]            kp_d;
-    logic [GainW-1:0]            ki_d;
-    logic [GainW-1:0]            kp_q;
-    logic [GainW-1:0]            ki_q;
-    logic signed [RefW-1:0]      id_ref;
-    logic signed [RefW-1:0]      iq_ref;
-    logic signed [RefW-1:0]      vd_ref;
-    logic signed [RefW-1:0]      vq_ref;
-    logic [PeriodW-1:0]          duty_a;
-    logic [PeriodW-1:0]          duty_b;
-    logic [PeriodW-1:0]          duty_c;
-    logic [GainW-1:0]            ld;
-    logic [GainW-1:0]            lq;
-    logic [GainW-1:0]            psi;
-    logic [GainW-1:0]            advance;
-    logic [GainW-1:0]            mod_limit;
+    logic [GainW-1:0]         kp_d;
+    logic [GainW-1:0]         ki_d;
+    logic [GainW-1:0]         kp_q;
+    logic [GainW-1:0]         ki_q;
+    logic signed [RefW-1:0]   id_ref;
+    logic signed [RefW-1:0]   iq_ref;
+    logic signed [RefW-1:0]   vd_ref;
+    logic signed [RefW-1:0]   vq_ref;
+    logic [PeriodW-1:0]       duty_a;
+    logic [PeriodW-1:0]       duty_b;
+    logic [PeriodW-1:0]       duty_c;
+    logic [GainW-1:0]         ld;
+    logic [GainW-1:0]         lq;
+    logic [GainW-1:0]         psi;
+    logic [GainW-1:0]         advance;
+    logic [GainW-1:0]         mod_limit;
   } cfg_t;
 
   // ==========================================================================
@@ -330,13 +330,17 @@ package tks_foc_pkg;
   // Clarke and modulation constants with 1/K of the rotator folded in
   localparam int unsigned ConstFracW = 24;
   localparam logic [ConstFracW-1:0] ClarkeAlpha = ConstFracW'(round_real(
-      pow2(ConstFracW) / (3.0 * rot_gain())));
+      pow2(ConstFracW) / (3.0 * rot_gain())
+  ));
   localparam logic [ConstFracW-1:0] ClarkeBeta = ConstFracW'(round_real(
-      pow2(ConstFracW) / ($sqrt(3.0) * rot_gain())));
+      pow2(ConstFracW) / ($sqrt(3.0) * rot_gain())
+  ));
   localparam logic [ConstFracW-1:0] HalfSqrt3 = ConstFracW'(round_real(
-      pow2(ConstFracW) * $sqrt(3.0) / 2.0));
+      pow2(ConstFracW) * $sqrt(3.0) / 2.0
+  ));
   localparam logic [ConstFracW-1:0] InvGain = ConstFracW'(round_real(
-      pow2(ConstFracW) / rot_gain()));
+      pow2(ConstFracW) / rot_gain()
+  ));
 
   // Reciprocal seed of the DC-link sample, at the middle of each of 32 intervals
   localparam int unsigned SeedIndexW = 5;
