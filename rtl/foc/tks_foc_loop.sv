@@ -1,0 +1,842 @@
+// ============================================================================
+// tks_foc_loop.sv : update sequence from the token to the modulator
+// ============================================================================
+
+`include "tks_assert.svh"
+
+module tks_foc_loop
+  import tks_foc_pkg::*;
+#(
+    parameter int unsigned ADC_W = 12
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  cfg_t                        cfg_i,
+    input  logic                        running_i,
+    input  mode_e                       mode_i,
+    // Update token
+    input  logic                        token_valid_i,
+    input  token_t                      token_i,
+    // Shared rotator
+    output logic                        rot_valid_o,
+    output logic signed [    DataW-1:0] rot_x_o,
+    output logic signed [    DataW-1:0] rot_y_o,
+    output logic        [AdvAngleW-1:0] rot_angle_o,
+    input  logic                        rot_valid_i,
+    input  logic signed [    DataW-1:0] rot_x_i,
+    input  logic signed [    DataW-1:0] rot_y_i,
+    // Modulator
+    output logic                        mod_start_o,
+    output mod_job_t                    mod_job_o,
+    output logic                        mod_vec_valid_o,
+    output logic signed [    DataW-1:0] mod_alpha_o,
+    output logic signed [    DataW-1:0] mod_beta_o,
+    input  logic                        set_done_i,
+    // Status and results
+    output logic                        busy_o,
+    output logic                        result_valid_o,
+    output result_t                     result_o
+);
+
+  // ==========================================================================
+  // Dimensions
+  // ==========================================================================
+
+  localparam int unsigned MulW = 25;
+  localparam int unsigned MulSplit = 13;
+  localparam int unsigned ProductW = 2 * MulW;
+  localparam int unsigned MulLatency = 3;
+
+  localparam int unsigned ClarkeW = CurrentW + 2;
+  localparam int unsigned ClarkeShift = ADC_W + 3;
+  localparam int unsigned VoltW = DataFracW;
+  localparam int unsigned CyclesW = PeriodW + 1;
+  localparam int unsigned AdvanceW = GainW + CyclesW;
+  localparam int unsigned AdvanceSplit = CyclesW;
+  localparam int unsigned AdvanceFracW = 24;
+  localparam int unsigned AdvanceSumW = AdvAngleW + AdvanceFracW;
+  localparam int unsigned AngleShift = AdvAngleW - AngleW;
+  localparam int unsigned RefShift = 6;
+  localparam int unsigned IntegShift = IntegFracW - DataFracW;
+  localparam int unsigned SumW = DataW + 4;
+  localparam int unsigned StepW = 4;
+  localparam int unsigned InflightW = 2;
+  localparam int unsigned ModLeadMin = 24;
+  localparam int unsigned AgeW = 5;
+  localparam logic [StepW-1:0] MulSteps = StepW'(MulLatency);
+
+  `TKS_STATIC_ASSERT(a_adc_w_range, ADC_W >= AdcWMin && ADC_W <= AdcWMax,
+                     "ADC_W must lie in 10 to 16")
+
+  typedef logic signed [ProductW-1:0] product_t;
+  typedef logic signed [DataW-1:0] data_t;
+  typedef logic signed [IntegW-1:0] integ_t;
+
+  // ==========================================================================
+  // Schedule
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    StIdle    = 3'd0,
+    StFront   = 3'd1,
+    StControl = 3'd2,
+    StRoot    = 3'd3,
+    StInverse = 3'd4,
+    StSet     = 3'd5
+  } seq_state_e;
+
+  typedef enum logic [4:0] {
+    OpNone     = 5'd0,
+    OpAlpha    = 5'd1,
+    OpBeta     = 5'd2,
+    OpAdvance  = 5'd3,
+    OpLimit    = 5'd4,
+    OpLd       = 5'd5,
+    OpLq       = 5'd6,
+    OpAdvLow   = 5'd7,
+    OpAdvHigh  = 5'd8,
+    OpPsi      = 5'd9,
+    OpKiD      = 5'd10,
+    OpKpD      = 5'd11,
+    OpFfD      = 5'd12,
+    OpKiQ      = 5'd13,
+    OpKpQ      = 5'd14,
+    OpFfQ      = 5'd15,
+    OpRadicand = 5'd16
+  } mul_op_e;
+
+  localparam int unsigned OpW = $bits(mul_op_e);
+
+  // Front steps, counted from the cycle after the token
+  localparam logic [StepW-1:0] FrontAlpha = 4'd0;
+  localparam logic [StepW-1:0] FrontBeta = 4'd1;
+  localparam logic [StepW-1:0] FrontAdvance = 4'd2;
+  localparam logic [StepW-1:0] FrontLimit = 4'd3;
+  localparam logic [StepW-1:0] FrontLd = 4'd4;
+  localparam logic [StepW-1:0] FrontLq = 4'd5;
+  localparam logic [StepW-1:0] FrontAdvLow = FrontAdvance + MulSteps + 1'b1;
+  localparam logic [StepW-1:0] FrontAdvHigh = FrontAdvLow + 1'b1;
+  localparam logic [StepW-1:0] FrontPsi = FrontAdvHigh + 1'b1;
+  localparam logic [StepW-1:0] FrontTheta = FrontAdvHigh + MulSteps + 1'b1;
+  localparam logic [StepW-1:0] FrontLast = FrontTheta;
+
+  // Control steps, counted from the cycle after the Park result
+  localparam logic [StepW-1:0] ControlKiD = 4'd0;
+  localparam logic [StepW-1:0] ControlKpD = 4'd1;
+  localparam logic [StepW-1:0] ControlFfD = 4'd2;
+  localparam logic [StepW-1:0] ControlKiQ = 4'd3;
+  localparam logic [StepW-1:0] ControlKpQ = 4'd4;
+  localparam logic [StepW-1:0] ControlFfQ = 4'd5;
+  localparam logic [StepW-1:0] ControlSumD = ControlFfD + MulSteps + 1'b1;
+  localparam logic [StepW-1:0] ControlClampD = ControlSumD + 1'b1;
+  localparam logic [StepW-1:0] ControlRadicand = ControlClampD + 1'b1;
+  localparam logic [StepW-1:0] ControlSumQ = ControlFfQ + MulSteps + 1'b1;
+  localparam logic [StepW-1:0] ControlLast = ControlRadicand + MulSteps;
+
+  `TKS_STATIC_ASSERT(a_psi_in_front, FrontPsi + MulSteps <= FrontLast,
+                     "PSI product must land within the front steps")
+  `TKS_STATIC_ASSERT(a_sum_q_in_control, ControlSumQ <= ControlLast,
+                     "q output must be summed before the root starts")
+
+  // ==========================================================================
+  // Rounding and saturation
+  // ==========================================================================
+
+  // Round half up by shift bits, as an increment by the first dropped bit
+  function automatic product_t round_shift(product_t value, int unsigned shift);
+    return (value >>> shift) + product_t'({1'b0, value[shift-1]});
+  endfunction
+
+  function automatic data_t sat_data(product_t value);
+    if (value > product_t'(2 ** (DataW - 1) - 1)) begin
+      return data_t'(2 ** (DataW - 1) - 1);
+    end else if (value < -product_t'(2 ** (DataW - 1))) begin
+      return data_t'(-(2 ** (DataW - 1)));
+    end
+    return data_t'(value);
+  endfunction
+
+  function automatic integ_t sat_integ(product_t value);
+    if (value > product_t'({1'b0, {(IntegW - 1) {1'b1}}})) begin
+      return {1'b0, {(IntegW - 1) {1'b1}}};
+    end else if (value < -product_t'({1'b1, {(IntegW - 1) {1'b0}}})) begin
+      return {1'b1, {(IntegW - 1) {1'b0}}};
+    end
+    return integ_t'(value);
+  endfunction
+
+  // Register format, R(x, 6) saturated to 18 bits
+  function automatic logic signed [ValueW-1:0] register_value(data_t value);
+    logic signed [DataW:0] rounded;
+    rounded = ((DataW + 1)'(value) + (DataW + 1)'(2 ** (ValueShift - 1))) >>> ValueShift;
+    if (rounded > (DataW + 1)'(2 ** (ValueW - 1) - 1)) begin
+      return ValueW'(2 ** (ValueW - 1) - 1);
+    end else if (rounded < -(DataW + 1)'(2 ** (ValueW - 1))) begin
+      return ValueW'(-(2 ** (ValueW - 1)));
+    end
+    return ValueW'(rounded);
+  endfunction
+
+  function automatic data_t clamp(data_t value, logic [VoltW-1:0] limit);
+    data_t bound;
+    bound = data_t'(limit);
+    if (value > bound) begin
+      return bound;
+    end else if (value < -bound) begin
+      return -bound;
+    end
+    return value;
+  endfunction
+
+  // Beyond the limit with the error driving further into it
+  function automatic logic held(data_t value, logic [VoltW-1:0] limit, data_t error);
+    data_t bound;
+    bound = data_t'(limit);
+    return (value > bound && error > 0) || (value < -bound && error < 0);
+  endfunction
+
+  function automatic data_t error_of(logic signed [RefW-1:0] reference, data_t current);
+    logic signed [DataW:0] difference;
+    difference = ((DataW + 1)'(reference) <<< RefShift) - (DataW + 1)'(current);
+    return sat_data(product_t'(difference));
+  endfunction
+
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+
+  seq_state_e state_q;
+  seq_state_e state_d;
+  logic [StepW-1:0] step_q;
+  logic [StepW-1:0] step_d;
+  logic start;
+  logic abandon;
+  logic park_done_q;
+  logic park_take;
+  logic inverse_take;
+  logic rot_take;
+  logic root_done;
+  logic set_done;
+
+  assign start = token_valid_i && running_i && state_q == StIdle;
+  assign abandon = state_q != StIdle && !running_i;
+  assign park_take = rot_take && state_q == StFront && !park_done_q;
+  assign inverse_take = rot_take && state_q == StInverse;
+  assign set_done = state_q == StSet && set_done_i;
+
+  always_comb begin
+    state_d = state_q;
+    step_d  = step_q;
+
+    unique case (state_q)
+      StIdle: begin
+        if (start) begin
+          state_d = StFront;
+          step_d  = '0;
+        end
+      end
+      StFront: begin
+        if (step_q != FrontLast) begin
+          step_d = step_q + 1'b1;
+        end else if (park_done_q || park_take) begin
+          state_d = StControl;
+          step_d  = '0;
+        end
+      end
+      StControl: begin
+        step_d = step_q + 1'b1;
+        if (step_q == ControlLast) begin
+          state_d = StRoot;
+        end
+      end
+      StRoot: begin
+        if (root_done) begin
+          state_d = StInverse;
+        end
+      end
+      StInverse: begin
+        if (inverse_take) begin
+          state_d = StSet;
+        end
+      end
+      StSet: begin
+        if (set_done_i) begin
+          state_d = StIdle;
+        end
+      end
+      default: state_d = StIdle;
+    endcase
+
+    if (abandon) begin
+      state_d = StIdle;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= StIdle;
+      step_q      <= '0;
+      park_done_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      step_q  <= step_d;
+      if (start) begin
+        park_done_q <= 1'b0;
+      end else if (park_take) begin
+        park_done_q <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Copy at the token
+  // ==========================================================================
+
+  typedef struct packed {
+    mode_e                    mode;
+    logic                     decouple;
+    logic [GainW-1:0]         kp_d;
+    logic [GainW-1:0]         ki_d;
+    logic [GainW-1:0]         kp_q;
+    logic [GainW-1:0]         ki_q;
+    logic signed [RefW-1:0]   id_ref;
+    logic signed [RefW-1:0]   iq_ref;
+    logic signed [RefW-1:0]   vd_ref;
+    logic signed [RefW-1:0]   vq_ref;
+    logic [GainW-1:0]         ld;
+    logic [GainW-1:0]         lq;
+    logic [GainW-1:0]         psi;
+    logic [GainW-1:0]         advance;
+    logic [GainW-1:0]         mod_limit;
+    logic [AngleW-1:0]        theta;
+    logic signed [SpeedW-1:0] omega;
+  } copy_t;
+
+  copy_t copy_q;
+  mod_job_t job_q;
+  logic signed [ClarkeW-1:0] clarke_alpha_q;
+  logic signed [ClarkeW-1:0] clarke_beta_q;
+  integ_t integ_d_q;
+  integ_t integ_q_q;
+  integ_t snap_d_q;
+  integ_t snap_q_q;
+  logic integ_live;
+  logic current;
+
+  assign integ_live = running_i && mode_i == ModeCurrent;
+  assign current = copy_q.mode == ModeCurrent;
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      copy_q.mode <= mode_i;
+      copy_q.decouple <= cfg_i.decouple;
+      copy_q.kp_d <= cfg_i.kp_d;
+      copy_q.ki_d <= cfg_i.ki_d;
+      copy_q.kp_q <= cfg_i.kp_q;
+      copy_q.ki_q <= cfg_i.ki_q;
+      copy_q.id_ref <= cfg_i.id_ref;
+      copy_q.iq_ref <= cfg_i.iq_ref;
+      copy_q.vd_ref <= cfg_i.vd_ref;
+      copy_q.vq_ref <= cfg_i.vq_ref;
+      copy_q.ld <= cfg_i.ld;
+      copy_q.lq <= cfg_i.lq;
+      copy_q.psi <= cfg_i.psi;
+      copy_q.advance <= cfg_i.advance;
+      copy_q.mod_limit <= cfg_i.mod_limit;
+      copy_q.theta <= token_i.theta;
+      copy_q.omega <= token_i.omega;
+
+      job_q.vdc <= AdcWMax'(token_i.vdc[ADC_W-1:0]);
+      job_q.period <= cfg_i.period;
+      job_q.double_update <= cfg_i.double_update;
+      job_q.duty_mode <= mode_i == ModeDuty;
+      job_q.duty_a <= cfg_i.duty_a;
+      job_q.duty_b <= cfg_i.duty_b;
+      job_q.duty_c <= cfg_i.duty_c;
+      job_q.min_pulse <= cfg_i.min_pulse;
+
+      clarke_alpha_q <= (ClarkeW'(token_i.current_a) <<< 1) - ClarkeW'(token_i.current_b) -
+          ClarkeW'(token_i.current_c);
+      clarke_beta_q <= ClarkeW'(token_i.current_b) - ClarkeW'(token_i.current_c);
+
+      // The update works on the integrators of its token cycle, the same
+      // cycle as the register copy, so a later clear cannot tear an update.
+      snap_d_q <= integ_live ? integ_d_q : '0;
+      snap_q_q <= integ_live ? integ_q_q : '0;
+    end
+  end
+
+  assign mod_job_o = job_q;
+
+  // ==========================================================================
+  // Shared multiplier
+  // ==========================================================================
+
+  mul_op_e                    op_issue;
+  logic signed [    MulW-1:0] operand_a;
+  logic signed [    MulW-1:0] operand_b;
+  mul_op_e                    op_out;
+  logic        [     OpW-1:0] op_tag;
+  product_t                   product;
+
+  logic        [ CyclesW-1:0] cycles_per_update;
+  logic        [   VoltW-1:0] vdc_scaled;
+  logic        [AdvanceW-1:0] advance_cycles_q;
+  logic        [   VoltW-1:0] vmax_q;
+  data_t                      wld_q;
+  data_t                      wlq_q;
+  data_t                      wpsi_q;
+  data_t                      id_q;
+  data_t                      iq_q;
+  data_t                      error_d_q;
+  data_t                      error_q_q;
+  data_t                      vd_q;
+  logic        [   VoltW-1:0] vd_magnitude_q;
+
+  assign cycles_per_update = job_q.double_update ? CyclesW'(job_q.period) :
+      CyclesW'(job_q.period) << 1;
+  assign vdc_scaled = VoltW'(job_q.vdc[ADC_W-1:0]) << (VoltW - ADC_W);
+
+  always_comb begin
+    op_issue  = OpNone;
+    operand_a = '0;
+    operand_b = '0;
+
+    if (state_q == StFront) begin
+      unique case (step_q)
+        FrontAlpha: begin
+          op_issue  = OpAlpha;
+          operand_a = MulW'(clarke_alpha_q);
+          operand_b = MulW'(ClarkeAlpha);
+        end
+        FrontBeta: begin
+          op_issue  = OpBeta;
+          operand_a = MulW'(clarke_beta_q);
+          operand_b = MulW'(ClarkeBeta);
+        end
+        FrontAdvance: begin
+          op_issue  = OpAdvance;
+          operand_a = MulW'(copy_q.advance);
+          operand_b = MulW'(cycles_per_update);
+        end
+        FrontLimit: begin
+          op_issue  = OpLimit;
+          operand_a = MulW'(vdc_scaled);
+          operand_b = MulW'(copy_q.mod_limit);
+        end
+        FrontLd: begin
+          op_issue  = OpLd;
+          operand_a = MulW'(copy_q.omega);
+          operand_b = MulW'(copy_q.ld);
+        end
+        FrontLq: begin
+          op_issue  = OpLq;
+          operand_a = MulW'(copy_q.omega);
+          operand_b = MulW'(copy_q.lq);
+        end
+        FrontAdvLow: begin
+          op_issue  = OpAdvLow;
+          operand_a = MulW'(copy_q.omega);
+          operand_b = MulW'(advance_cycles_q[AdvanceSplit-1:0]);
+        end
+        FrontAdvHigh: begin
+          op_issue  = OpAdvHigh;
+          operand_a = MulW'(copy_q.omega);
+          operand_b = MulW'(advance_cycles_q[AdvanceW-1:AdvanceSplit]);
+        end
+        FrontPsi: begin
+          op_issue  = OpPsi;
+          operand_a = MulW'(copy_q.omega);
+          operand_b = MulW'(copy_q.psi);
+        end
+        default: ;
+      endcase
+    end else if (state_q == StControl) begin
+      unique case (step_q)
+        ControlKiD: begin
+          op_issue  = OpKiD;
+          operand_a = MulW'(error_d_q);
+          operand_b = MulW'(copy_q.ki_d);
+        end
+        ControlKpD: begin
+          op_issue  = OpKpD;
+          operand_a = MulW'(error_d_q);
+          operand_b = MulW'(copy_q.kp_d);
+        end
+        ControlFfD: begin
+          op_issue  = OpFfD;
+          operand_a = MulW'(wlq_q);
+          operand_b = MulW'(iq_q);
+        end
+        ControlKiQ: begin
+          op_issue  = OpKiQ;
+          operand_a = MulW'(error_q_q);
+          operand_b = MulW'(copy_q.ki_q);
+        end
+        ControlKpQ: begin
+          op_issue  = OpKpQ;
+          operand_a = MulW'(error_q_q);
+          operand_b = MulW'(copy_q.kp_q);
+        end
+        ControlFfQ: begin
+          op_issue  = OpFfQ;
+          operand_a = MulW'(wld_q);
+          operand_b = MulW'(id_q);
+        end
+        // V_max^2 - vd^2 as one product of the sum and the difference
+        ControlRadicand: begin
+          op_issue  = OpRadicand;
+          operand_a = MulW'(vmax_q - vd_magnitude_q);
+          operand_b = MulW'((VoltW + 1)'(vmax_q) + (VoltW + 1)'(vd_magnitude_q));
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  tks_foc_mul #(
+      .OPERAND_W(MulW),
+      .SPLIT    (MulSplit),
+      .TAG_W    (OpW)
+  ) u_mul (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .flush_i  (abandon),
+      .tag_i    (op_issue),
+      .a_i      (operand_a),
+      .b_i      (operand_b),
+      .tag_o    (op_tag),
+      .product_o(product)
+  );
+
+  assign op_out = mul_op_e'(op_tag);
+
+
+  // ==========================================================================
+  // Front: Clarke, angle advance, limit and decoupling
+  // ==========================================================================
+
+  logic signed [DataW-1:0] park_x_q;
+  logic [AdvanceSumW-1:0] advance_low_q;
+  logic [AdvanceSumW-1:0] advance_sum;
+  logic [AdvAngleW-1:0] advance_turn;
+  logic [AdvanceFracW-1:0] unused_advance_fraction;
+  logic [AdvAngleW-1:0] advance_turn_q;
+  logic [AdvAngleW-1:0] theta_adv_q;
+  logic [AdvAngleW-1:0] theta_scaled;
+
+  assign theta_scaled = AdvAngleW'(copy_q.theta) << AngleShift;
+
+  // Only the low 44 bits reach the wrapped angle, so the sum stops there
+  assign advance_sum = (AdvanceSumW'(product) << AdvanceSplit) + advance_low_q +
+      AdvanceSumW'(2 ** (AdvanceFracW - 1));
+  assign {advance_turn, unused_advance_fraction} = advance_sum;
+
+  always_ff @(posedge clk_i) begin
+    unique case (op_out)
+      OpAlpha: park_x_q <= sat_data(round_shift(product, ClarkeShift));
+      OpAdvance: advance_cycles_q <= product[AdvanceW-1:0];
+      OpLimit: vmax_q <= VoltW'(round_shift(product, GainW));
+      OpLd: wld_q <= sat_data(round_shift(product, 4));
+      OpLq: wlq_q <= sat_data(round_shift(product, 4));
+      OpPsi: wpsi_q <= sat_data(round_shift(product, 4));
+      OpAdvLow: advance_low_q <= product[AdvanceSumW-1:0];
+      OpAdvHigh: advance_turn_q <= advance_turn;
+      default: ;
+    endcase
+
+    if (state_q == StFront && step_q == FrontTheta) begin
+      theta_adv_q <= theta_scaled + advance_turn_q;
+    end
+  end
+
+  // ==========================================================================
+  // Park result
+  // ==========================================================================
+
+  always_ff @(posedge clk_i) begin
+    if (park_take) begin
+      id_q      <= rot_x_i;
+      iq_q      <= rot_y_i;
+      error_d_q <= error_of(copy_q.id_ref, rot_x_i);
+      error_q_q <= error_of(copy_q.iq_ref, rot_y_i);
+    end
+  end
+
+  // ==========================================================================
+  // PI controllers and voltage limit
+  // ==========================================================================
+
+  integ_t next_d_q;
+  integ_t next_q_q;
+  data_t prop_d_q;
+  data_t prop_q_q;
+  data_t ff_d_q;
+  data_t ff_q_q;
+  data_t u_d_q;
+  data_t u_q_q;
+  data_t u_d;
+  data_t u_q;
+  logic hold_d_q;
+  logic [DataW-1:0] u_d_magnitude;
+
+  function automatic data_t pi_output(data_t proportional, integ_t integral, data_t forward);
+    logic signed [SumW-1:0] sum;
+    sum = SumW'(proportional) + SumW'(integral >>> IntegShift) + SumW'(forward) +
+        SumW'({1'b0, integral[IntegShift-1]});
+    return sat_data(product_t'(sum));
+  endfunction
+
+  assign u_d_magnitude = u_d_q < 0 ? DataW'(-u_d_q) : DataW'(u_d_q);
+
+  // VOLTAGE and DUTY take the references in place of the PI outputs
+  always_comb begin
+    if (current) begin
+      u_d = pi_output(prop_d_q, next_d_q, ff_d_q);
+      u_q = pi_output(prop_q_q, next_q_q, ff_q_q);
+    end else begin
+      u_d = data_t'(copy_q.vd_ref) <<< RefShift;
+      u_q = data_t'(copy_q.vq_ref) <<< RefShift;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    unique case (op_out)
+      OpKiD:   next_d_q <= sat_integ(product_t'(snap_d_q) + product);
+      OpKpD:   prop_d_q <= sat_data(round_shift(product, 12));
+      OpFfD:   ff_d_q <= copy_q.decouple ? sat_data(-round_shift(product, DataFracW)) : '0;
+      OpKiQ:   next_q_q <= sat_integ(product_t'(snap_q_q) + product);
+      OpKpQ:   prop_q_q <= sat_data(round_shift(product, 12));
+      OpFfQ: begin
+        ff_q_q <= copy_q.decouple ?
+            sat_data(round_shift(product + (product_t'(wpsi_q) <<< DataFracW), DataFracW)) : '0;
+      end
+      default: ;
+    endcase
+
+    if (state_q == StControl && step_q == ControlSumD) begin
+      u_d_q <= u_d;
+    end
+    if (state_q == StControl && step_q == ControlClampD) begin
+      vd_q           <= clamp(u_d_q, vmax_q);
+      vd_magnitude_q <= u_d_magnitude > DataW'(vmax_q) ? vmax_q : VoltW'(u_d_magnitude);
+      hold_d_q       <= held(u_d_q, vmax_q, error_d_q);
+    end
+    if (state_q == StControl && step_q == ControlSumQ) begin
+      u_q_q <= u_q;
+    end
+  end
+
+  // ==========================================================================
+  // Square root of the q limit
+  // ==========================================================================
+
+  logic [VoltW-1:0] limit_q;
+  data_t vq;
+  logic hold_q;
+
+  tks_foc_isqrt #(
+      .ROOT_W(VoltW)
+  ) u_isqrt (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (op_out == OpRadicand),
+      .radicand_i(product[2*VoltW-1:0]),
+      .done_o    (root_done),
+      .root_o    (limit_q)
+  );
+
+  assign vq     = clamp(u_q_q, limit_q);
+  assign hold_q = held(u_q_q, limit_q, error_q_q);
+
+  // ==========================================================================
+  // Integrators
+  // ==========================================================================
+
+  logic write_back;
+
+  assign write_back = state_q == StRoot && root_done && current && integ_live;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      integ_d_q <= '0;
+      integ_q_q <= '0;
+    end else if (!integ_live) begin
+      integ_d_q <= '0;
+      integ_q_q <= '0;
+    end else if (write_back) begin
+      if (!hold_d_q) begin
+        integ_d_q <= next_d_q;
+      end
+      if (!hold_q) begin
+        integ_q_q <= next_q_q;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Rotator requests
+  // ==========================================================================
+
+  logic rot_valid_q;
+  logic signed [DataW-1:0] rot_x_q;
+  logic signed [DataW-1:0] rot_y_q;
+  logic [AdvAngleW-1:0] rot_angle_q;
+  logic park_issue;
+  logic inverse_issue;
+
+  assign park_issue = op_out == OpBeta;
+  assign inverse_issue = state_q == StRoot && root_done;
+
+  always_ff @(posedge clk_i) begin
+    if (park_issue) begin
+      rot_x_q     <= park_x_q;
+      rot_y_q     <= sat_data(round_shift(product, ClarkeShift));
+      rot_angle_q <= -theta_scaled;
+    end else if (inverse_issue) begin
+      rot_x_q     <= vd_q;
+      rot_y_q     <= vq;
+      rot_angle_q <= theta_adv_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rot_valid_q <= 1'b0;
+    end else begin
+      rot_valid_q <= (park_issue || inverse_issue) && !abandon;
+    end
+  end
+
+  assign rot_valid_o = rot_valid_q && running_i;
+  assign rot_x_o     = rot_x_q;
+  assign rot_y_o     = rot_y_q;
+  assign rot_angle_o = rot_angle_q;
+
+  // Vectors of an abandoned update may still be in the rotator. They are
+  // counted as stale and dropped on return, because a new update can start
+  // within one rotator latency after a trip is cleared.
+  logic [InflightW-1:0] inflight_q;
+  logic [InflightW-1:0] inflight_d;
+  logic [InflightW-1:0] stale_q;
+
+  assign inflight_d = inflight_q + InflightW'(rot_valid_o) - InflightW'(rot_valid_i);
+  assign rot_take   = rot_valid_i && stale_q == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_q <= '0;
+      stale_q    <= '0;
+    end else begin
+      inflight_q <= inflight_d;
+      if (abandon) begin
+        stale_q <= inflight_d;
+      end else if (rot_valid_i && stale_q != '0) begin
+        stale_q <= stale_q - 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Modulator requests
+  // ==========================================================================
+
+  logic mod_start_q;
+  logic mod_vec_valid_q;
+  logic signed [DataW-1:0] mod_alpha_q;
+  logic signed [DataW-1:0] mod_beta_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mod_start_q     <= 1'b0;
+      mod_vec_valid_q <= 1'b0;
+    end else begin
+      mod_start_q     <= park_issue && !abandon;
+      mod_vec_valid_q <= inverse_take && !abandon;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (inverse_take) begin
+      mod_alpha_q <= rot_x_i;
+      mod_beta_q  <= rot_y_i;
+    end
+  end
+
+  assign mod_start_o     = mod_start_q && running_i;
+  assign mod_vec_valid_o = mod_vec_valid_q && running_i;
+  assign mod_alpha_o     = mod_alpha_q;
+  assign mod_beta_o      = mod_beta_q;
+
+  // ==========================================================================
+  // Results and status
+  // ==========================================================================
+
+  logic signed [ValueW-1:0] id_value_q;
+  logic signed [ValueW-1:0] iq_value_q;
+  logic signed [ValueW-1:0] vd_value_q;
+  logic signed [ValueW-1:0] vq_value_q;
+
+  always_ff @(posedge clk_i) begin
+    if (park_take) begin
+      id_value_q <= register_value(rot_x_i);
+      iq_value_q <= register_value(rot_y_i);
+    end
+    if (state_q == StControl && step_q == ControlRadicand) begin
+      vd_value_q <= register_value(vd_q);
+    end
+    if (inverse_take) begin
+      vq_value_q <= register_value(rot_y_q);
+    end
+  end
+
+  assign result_o.id        = id_value_q;
+  assign result_o.iq        = iq_value_q;
+  assign result_o.vd        = vd_value_q;
+  assign result_o.vq        = vq_value_q;
+  assign result_o.vdc       = job_q.vdc;
+  assign result_o.theta_adv = theta_adv_q;
+
+  assign result_valid_o     = set_done && running_i;
+  assign busy_o             = state_q != StIdle && running_i && !set_done;
+
+  logic unused_inputs;
+
+  assign unused_inputs = ^{cfg_i.enable, cfg_i.mode, cfg_i.three_phase, cfg_i.safe_state,
+                           cfg_i.irq_trip_en, cfg_i.irq_event_en, cfg_i.deadtime,
+                           cfg_i.trig_delay, cfg_i.sample_timeout, cfg_i.trip_filter,
+                           cfg_i.offset_a, cfg_i.offset_b, cfg_i.offset_c, cfg_i.oc_limit,
+                           cfg_i.sum_limit, cfg_i.vdc_min, cfg_i.vdc_max, token_i.vdc};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  logic [AgeW-1:0] start_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_age_q <= '1;
+    end else if (mod_start_o) begin
+      start_age_q <= AgeW'(1);
+    end else if (start_age_q != '1) begin
+      start_age_q <= start_age_q + 1'b1;
+    end
+  end
+
+  `TKS_ASSERT(a_token_when_idle, clk_i, rst_ni, !(token_valid_i && state_q != StIdle))
+  `TKS_ASSERT(a_passes_apart, clk_i, rst_ni, !(rot_valid_o && inflight_q != stale_q))
+  `TKS_ASSERT(a_rot_expected, clk_i, rst_ni,
+              !(rot_take && state_q != StFront && state_q != StInverse))
+  `TKS_ASSERT(a_park_once, clk_i, rst_ni, !(rot_take && state_q == StFront && park_done_q))
+  `TKS_ASSERT(a_modulator_lead, clk_i, rst_ni,
+              !(mod_vec_valid_o && start_age_q < AgeW'(ModLeadMin)))
+  `TKS_ASSERT(a_set_when_waiting, clk_i, rst_ni, !(set_done_i && running_i && state_q != StSet))
+
+  `TKS_ASSERT_KNOWN(a_busy_known, clk_i, rst_ni, busy_o)
+  `TKS_ASSERT_KNOWN(a_rot_valid_known, clk_i, rst_ni, rot_valid_o)
+  `TKS_ASSERT_KNOWN(a_mod_start_known, clk_i, rst_ni, mod_start_o)
+  `TKS_ASSERT_KNOWN(a_mod_vec_valid_known, clk_i, rst_ni, mod_vec_valid_o)
+  `TKS_ASSERT_KNOWN(a_result_valid_known, clk_i, rst_ni, result_valid_o)
+
+endmodule
