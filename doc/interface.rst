@@ -2087,9 +2087,9 @@ An update runs the steps below on a fixed schedule. Its pending set is
 complete a fixed number of cycles after its sample set arrived, at most 128.
 The update takes a copy of the registers it uses in cycle a + 2, so a write
 that completes in cycle a + 1 or earlier is used, and it uses the effective
-mode of cycle a + 2. The copy covers the gains, references, limits,
-MOD_LIMIT, ADVANCE, LD, LQ, PSI, the DUTY registers, CTRL.DECOUPLE, PERIOD and
-CTRL.DOUBLE.
+mode and the integrators of cycle a + 2. The copy covers the gains,
+references, MOD_LIMIT, ADVANCE, LD, LQ, PSI, the DUTY registers, MIN_PULSE,
+CTRL.DECOUPLE, PERIOD and CTRL.DOUBLE.
 
 In the steps below ta, tb and tc are the trimmed currents, v is the DC-link
 sample, theta and omega the position inputs, and P and D the copied PERIOD and

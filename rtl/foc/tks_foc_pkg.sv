@@ -50,7 +50,6 @@ package tks_foc_pkg;
   // ==========================================================================
 
   localparam int unsigned PeriodMin = 256;
-  localparam int unsigned UpdateLatencyMax = 128;
 
   // ==========================================================================
   // Enumerations
@@ -350,6 +349,5 @@ package tks_foc_pkg;
     return RecipW'(round_real(pow2(24) * 64.0 / real'(65 + 2 * index)));
   endfunction
 
-  localparam int unsigned NewtonSteps = 2;
 
 endpackage
