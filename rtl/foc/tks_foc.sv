@@ -299,6 +299,7 @@ module tks_foc
       .trip_first_i   (trip_first),
       .trip_level_i   (trip_level),
       .clear_ok_i     (clear_ok),
+      .pending_valid_i(pending_valid),
       .active_valid_i (active_valid),
       .active_i       (active),
       .result_valid_i (result_valid),
