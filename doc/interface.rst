@@ -1993,7 +1993,9 @@ write. On a trip CTRL.ENABLE is cleared. The run state is shown on
 The ADC is triggered only while RUNNING. For an update point u,
 ``adc_trig_o`` is high in cycle u + TRIG_DELAY + 1 if the block is RUNNING in
 cycle u + TRIG_DELAY. TRIG_DELAY is below PERIOD, so each update point has its
-own trigger.
+own trigger. The check is made against the PERIOD register, and a raised
+PERIOD reaches the carrier only at a valley, so software raises TRIG_DELAY
+beyond the old PERIOD only once CMP_PERIOD shows the new one.
 
 FOC Carrier and Leg References
 ------------------------------
@@ -2054,10 +2056,11 @@ checked. Leaving RUNNING abandons the pending conversion and the update in
 flight (FOC Update Sequence).
 
 Every set that arrives while RUNNING is checked, dropped ones included. The
-offsets are subtracted first, each trimmed current being Sat(ADC_W+1)(sample -
-OFFSET) in ADC LSB. In two-phase mode (CTRL.THREE_PHASE = 0) adc_ic_i is
+offsets of cycle a are subtracted first, each trimmed current being
+Sat(ADC_W+1)(sample - OFFSET) in ADC LSB. In two-phase mode (CTRL.THREE_PHASE = 0) adc_ic_i is
 ignored and the third current is -ia - ib of the trimmed values. The checks
-below assert their cause in cycle a + 1.
+below assert their cause in cycle a + 1, provided the block is still RUNNING
+in that cycle.
 
 ============== ================================================================
 Cause          Condition on the set
@@ -2075,7 +2078,9 @@ The sample time-out counts from the trigger of the pending conversion and is
 never restarted by a later trigger. With a trigger in cycle g, a set in cycles
 g + 1 to g + SAMPLE_TIMEOUT answers it, and otherwise SAMPLE_TIMEOUT is
 asserted in cycle g + SAMPLE_TIMEOUT + 1. A trigger in a cycle in which a
-conversion is still pending asserts SAMPLE_TIMEOUT in the next cycle.
+conversion is still pending asserts SAMPLE_TIMEOUT in the next cycle. A set
+and a trigger in the same cycle do not meet, because the set answers the
+pending conversion and the trigger starts the next one.
 
 An update is in flight from cycle a + 1 until the cycle before its pending set
 is complete (STATUS.BUSY).
@@ -2274,7 +2279,8 @@ Bit Cause          Source      Condition
 4   VDC_LOW        sense       FOC Sample Path
 5   SAMPLE_TIMEOUT sense       FOC Sample Path
 6   POSITION       sense       FOC Sample Path
-7   SOFTWARE       registers   Write of the software trip key to TRIP_CLEAR
+7   SOFTWARE       registers   Write of the software trip key to TRIP_CLEAR, asserted
+                               in the cycle in which the write completes
 === ============== =========== ===========================================================
 
 A cause asserted in cycle c is latched in TRIP from cycle c + 1, and the block
@@ -2320,7 +2326,7 @@ refused. A refused access completes with PSLVERR high and changes nothing.
 * a write with PSTRB other than 0xF, or to a read-only register;
 * a write to a locked register or field while LOCK is set;
 * a write to a stopped-only register or field while the block is not STOPPED;
-* a value outside the range given in the map (including a MODE or
+* a field value outside the range given in the map (including a MODE or
   SAFE_STATE of 3);
 * a CTRL write with ENABLE = 1 while TRIPPED;
 * a TRIP_CLEAR write of a value other than the two keys, or of the clear key
@@ -2351,14 +2357,14 @@ Offset Register       Type Flags Fields and reset values
 0x010  STATUS         RO         [1:0] STATE, [3:2] MODE in effect, [4] BUSY, [5] TRIP_N
                                  (synchronized trip_ni), [6] ACTIVE (an active set is loaded),
                                  [7] PENDING
-0x014  TRIP           RO         [7:0] CAUSES, [10:8] FIRST (valid while CAUSES is nonzero)
+0x014  TRIP           RO         [7:0] CAUSES, [10:8] FIRST (zero while CAUSES is zero)
 0x018  TRIP_CLEAR     WO         0x5AFE_C1EA clears, 0xA5A5_0FF0 is the software trip, reads 0
 0x01C  EVENTS         W1C        [0] STRAY, [1] OVERRUN, [2] LATE, [3] UPDATE
 0x020  PERIOD         RW   L     [15:0] 256 to 65535, at least 2 x MIN_PULSE and above
                                  TRIG_DELAY, reset 16650
 0x024  DEADTIME       RW   L S   [11:0] 1 to 4095, reset 100
 0x028  MIN_PULSE      RW   L S   [11:0] 0 to 4095, at most PERIOD / 2, reset 200
-0x02C  TRIG_DELAY     RW         [15:0] below PERIOD, reset 0
+0x02C  TRIG_DELAY     RW         [15:0] below PERIOD, reset 0 (see FOC Run States)
 0x030  SAMPLE_TIMEOUT RW   L S   [15:0] 1 to 65535, reset 1000
 0x034  TRIP_FILTER    RW   L S   [11:0] 1 to 4095, reset 4
 0x040  OFFSET_A       RW         [15:0] signed, ADC LSB, reset 0
@@ -2388,7 +2394,7 @@ Offset Register       Type Flags Fields and reset values
 0x0AC  VQ_CMD         RO         [17:0] vq, sign-extended
 0x0B0  VDC            RO         [15:0] DC-link sample of the last update
 0x0B4  THETA          RO         [19:0] advanced angle of the last update
-0x0B8  CMP_A          RO         [15:0] active compare value of leg a
+0x0B8  CMP_A          RO         [15:0] active compare value of leg a, zero with no active set
 0x0BC  CMP_B          RO         [15:0] leg b
 0x0C0  CMP_C          RO         [15:0] leg c
 0x0C4  CMP_PERIOD     RO         [15:0] PERIOD of the carrier, [16] DOUBLE of the carrier
@@ -2398,7 +2404,9 @@ Offset Register       Type Flags Fields and reset values
 ====== ============== ==== ===== ==================================================================
 
 ``irq_o`` is high while any EVENTS bit is set whose IE_EVENTS bit is set, or
-while TRIP.CAUSES is nonzero and IE_TRIP is set. A W1C write to EVENTS in the
+while TRIP.CAUSES is nonzero and IE_TRIP is set. The EVENTS bits, the counters
+and the values of the last update change in the cycle after their event, and
+the STATUS bits in the cycle of theirs. A W1C write to EVENTS in the
 cycle in which an event sets the same bit leaves it set. A counter write in
 the cycle of a count clears it and the count is lost.
 
