@@ -1980,7 +1980,7 @@ runs with the new values. The changes made at an update point are:
   Sets);
 * at a valley, the carrier's PERIOD and DOUBLE are replaced, by those of the
   loaded set while RUNNING, and by the PERIOD register and CTRL.DOUBLE while
-  STOPPED or TRIPPED;
+  STOPPED or TRIPPED (a RUNNING valley that loads no set keeps them);
 * the effective mode (STATUS.MODE) is taken from CTRL.MODE;
 * a RUNNING block with CTRL.ENABLE = 0 becomes STOPPED, and at a valley a
   STOPPED block with CTRL.ENABLE = 1 becomes RUNNING.
@@ -2312,7 +2312,9 @@ TRIPPED block becomes STOPPED (all gates off) in the next cycle. Otherwise the
 write completes with PSLVERR and changes nothing, so a new cause in the cycle
 of a clear wins. From STOPPED, CTRL.ENABLE starts the block at the next
 valley. STRAY, OVERRUN and LATE are events, not trips. They set their EVENTS
-bit and counter and can raise ``irq_o``.
+bit and counter and can raise ``irq_o``. STRAY and OVERRUN are events of cycle
+a + 1 of their set, LATE of its update point and UPDATE of the cycle in which
+the pending set is complete.
 
 FOC Register Access
 -------------------
@@ -2328,7 +2330,8 @@ refused. A refused access completes with PSLVERR high and changes nothing.
 * a write to a stopped-only register or field while the block is not STOPPED;
 * a field value outside the range given in the map (including a MODE or
   SAFE_STATE of 3);
-* a CTRL write with ENABLE = 1 while TRIPPED;
+* a CTRL write with ENABLE = 1 while TRIPPED (a write in the cycle of the
+  cause itself is accepted, and ENABLE stays clear);
 * a TRIP_CLEAR write of a value other than the two keys, or of the clear key
   while a cause is asserted or ``trip_ni`` is low.
 
@@ -2353,7 +2356,7 @@ Offset Register       Type Flags Fields and reset values
                                  [3] DOUBLE, [4] THREE_PHASE (S), [5] DECOUPLE,
                                  [7:6] SAFE_STATE (0 OFF, 1 ASC_LOW, 2 ASC_HIGH) (L, S),
                                  [8] IE_TRIP, [12:9] IE_EVENTS (bit order of EVENTS), reset 0
-0x00C  LOCK           RW1S       [0] LOCK, cleared only by reset
+0x00C  LOCK           RW1S       [0] LOCK, cleared only by reset (a write of 0 is accepted)
 0x010  STATUS         RO         [1:0] STATE, [3:2] MODE in effect, [4] BUSY, [5] TRIP_N
                                  (synchronized trip_ni), [6] ACTIVE (an active set is loaded),
                                  [7] PENDING
@@ -2397,7 +2400,8 @@ Offset Register       Type Flags Fields and reset values
 0x0B8  CMP_A          RO         [15:0] active compare value of leg a, zero with no active set
 0x0BC  CMP_B          RO         [15:0] leg b
 0x0C0  CMP_C          RO         [15:0] leg c
-0x0C4  CMP_PERIOD     RO         [15:0] PERIOD of the carrier, [16] DOUBLE of the carrier
+0x0C4  CMP_PERIOD     RO         [15:0] PERIOD of the carrier, [16] DOUBLE of the carrier,
+                                 reset 16650
 0x0D0  COUNT_UPDATES  WC         Completed updates, saturating, a write clears it
 0x0D4  COUNT_LATE     WC         LATE events, saturating, a write clears it
 0x0D8  COUNT_DROPPED  WC         STRAY and OVERRUN sets, saturating, a write clears it
