@@ -2185,9 +2185,14 @@ The d axis has priority:
 
   vd = u_d clamped to -V_max .. V_max
 
-  L_q = floor(sqrt(V_max^2 - vd^2)), computed one bit per cycle
+  L_q = floor(sqrt(max(0, (vdc x MOD_LIMIT)^2 - (2^16 x vd)^2) / 2^32))
 
   vq = u_q clamped to -L_q .. L_q
+
+The q limit is taken from the unrounded product vdc x MOD_LIMIT, because
+L_q changes by V_max / L_q times any error of V_max, which is large where vd
+lies close to V_max. Its radicand is truncated to an integer below 2^40 and
+its 20-bit root is computed one bit per cycle.
 
 An axis is held when its candidate lies beyond its limit and its error drives
 further into the limit (u > limit and e > 0, or u < -limit and e < 0). The
