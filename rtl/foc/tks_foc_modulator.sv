@@ -352,12 +352,11 @@ module tks_foc_modulator
     else term_sat = ResultW'(term);
   end
 
+  // A priority chain, because the stage bits are not one-hot before reset
   always_comb begin
-    unique case (1'b1)
-      stage_q[ScaleStage+1]: duty = job_q.duty_b;
-      stage_q[ScaleStage+2]: duty = job_q.duty_c;
-      default: duty = job_q.duty_a;
-    endcase
+    if (stage_q[ScaleStage+1]) duty = job_q.duty_b;
+    else if (stage_q[ScaleStage+2]) duty = job_q.duty_c;
+    else duty = job_q.duty_a;
   end
 
   always_ff @(posedge clk_i) begin
