@@ -2181,18 +2181,20 @@ so an error of one LSB still integrates.
 Voltage limit
 ~~~~~~~~~~~~~
 
-The d axis has priority:
+The d axis has priority. Both limits are taken from the unrounded product
+A = vdc x MOD_LIMIT (V_max with 16 more fraction bits), because the q limit
+changes by V_max / L_q times any error of the d-axis values, which is large
+where vd lies close to V_max. With U = 2^16 x u_d:
 
-  vd = u_d clamped to -V_max .. V_max
+  vd = V_max and L_q = 0 when U > A, vd = -V_max and L_q = 0 when U < -A
 
-  L_q = floor(sqrt(max(0, (vdc x MOD_LIMIT)^2 - (2^16 x vd)^2) / 2^32))
+  otherwise vd = u_d and L_q = floor(sqrt((A^2 - (2^16 x vd)^2) / 2^32))
 
   vq = u_q clamped to -L_q .. L_q
 
-The q limit is taken from the unrounded product vdc x MOD_LIMIT, because
-L_q changes by V_max / L_q times any error of V_max, which is large where vd
-lies close to V_max. Its radicand is truncated to an integer below 2^40 and
-its 20-bit root is computed one bit per cycle.
+The radicand of L_q is truncated to an integer below 2^40, and its 20-bit
+root is computed one bit per cycle. The d axis counts as beyond its limit when
+U > A or U < -A, and the q axis when u_q > L_q or u_q < -L_q.
 
 An axis is held when its candidate lies beyond its limit and its error drives
 further into the limit (u > limit and e > 0, or u < -limit and e < 0). The
