@@ -11,7 +11,7 @@ BUILD    ?= $(CURDIR)/build
 # -----------------------------------------------------------------------------
 
 # BLOCK on the command line picks the blocks of a target
-BLOCKS    := scu lockstep
+BLOCKS    := scu lockstep foc
 BLOCK     ?= $(BLOCKS)
 
 # make ci runs only the blocks whose RTL, tests and proofs are in place
@@ -21,10 +21,12 @@ CI_BLOCKS := scu lockstep
 scu_BUILDS      := 18-1-1-1 18-0-1-1 18-1-0-1 18-1-1-0 18-0-0-1 18-0-1-0 18-1-0-0 18-0-0-0 \
                    10-1-1-1 16-1-1-1 24-1-1-1
 lockstep_BUILDS := 2-64-12 1-32-4 4-64-12
+foc_BUILDS      := 12 10 16
 
 # pytest selections
-scu_TESTS       := $(filter-out dv/tests/test_ls_%,$(wildcard dv/tests/test_*.py)) dv/unit/atan2
+scu_TESTS       := $(filter-out dv/tests/test_ls_% dv/tests/test_foc_%,$(wildcard dv/tests/test_*.py)) dv/unit/atan2
 lockstep_TESTS  := $(wildcard dv/tests/test_ls_*.py) $(wildcard dv/unit/lockstep)
+foc_TESTS       := $(wildcard dv/tests/test_foc_*.py) $(wildcard dv/unit/foc)
 
 unknown := $(filter-out $(BLOCKS),$(BLOCK))
 ifneq ($(unknown),)
@@ -108,12 +110,12 @@ mutants:
 synth:
 	@set -e; $(foreach block,$(BLOCK),scripts/synth.sh $(block);)
 
+# Layout and gate-level run, slow, so they stay out of ci
 pnr:
-	@set -e; $(foreach block,$(call only,scu),scripts/pnr.sh;)
+	@set -e; $(foreach block,$(call only,scu lockstep),scripts/pnr.sh $(block);)
 
-# Gate-level run of the flat netlist, slow, so it stays out of ci
 gls:
-	@set -e; $(foreach block,$(call only,scu),scripts/gls.sh;)
+	@set -e; $(foreach block,$(call only,scu lockstep),scripts/gls.sh $(block);)
 
 # -----------------------------------------------------------------------------
 # Models

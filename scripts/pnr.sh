@@ -1,25 +1,43 @@
 #!/usr/bin/env bash
 # =============================================================================
-# pnr.sh : ASAP7 layout of the default build, unit by unit
+# pnr.sh : ASAP7 layout of a block's default build
 # =============================================================================
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
+block=${1:?usage: scripts/pnr.sh BLOCK [RUN...]}
+shift
 export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
 export TMPDIR=/tmp
-build=${TKS_PNR_DIR:-/work/build/pnr}
+build=$(realpath -m "${TKS_PNR_DIR:-/work/build/pnr/$block}")
 cores=${NUM_CORES:-4}
 
-units=(tks_cordic_atan2 tks_rma_atan2 tks_motion tks_enc_frontend tks_regfile)
-
-# The register file drives an unpacked array port, which a macro cell cannot
-# carry, so the top lays it out again among its own cells.
-macros=(tks_cordic_atan2 tks_rma_atan2 tks_motion tks_enc_frontend)
+cd "$root"
+source scripts/block.sh
 
 fail() {
   echo "pnr: $*" >&2
   exit 1
 }
+
+# -----------------------------------------------------------------------------
+# Layout plan
+# -----------------------------------------------------------------------------
+
+# The supervisor passes 40,000 cells, so its large units are laid out alone
+# and placed as macros in the top run. Every other block is laid out whole
+# from syn/BLOCK/config.mk.
+units=()
+macros=()
+if [[ $block == scu ]]; then
+  units=(tks_cordic_atan2 tks_rma_atan2 tks_motion tks_enc_frontend tks_regfile)
+
+  # The register file drives an unpacked array port, which a macro cell
+  # cannot carry, so the top lays it out again among its own cells.
+  macros=(tks_cordic_atan2 tks_rma_atan2 tks_motion tks_enc_frontend)
+fi
+config_top=$root/syn/$block/config.mk
+[[ -f $config_top ]] || fail "no layout set-up $config_top"
 
 # -----------------------------------------------------------------------------
 # Checks
@@ -33,16 +51,17 @@ done
 # With no arguments everything is laid out again from an empty build folder.
 # Named runs (units or top) are redone alone and keep the other results.
 runs=("$@")
+for run in "${runs[@]}"; do
+  [[ $run == top || " ${units[*]} " == *" $run "* ]] || fail "no run $run in the $block layout"
+done
+case "$build/" in
+  "$root"/*) fail "build folder $build lies inside the repository" ;;
+esac
 if ((${#runs[@]} == 0)); then
   runs=("${units[@]}" top)
   rm -rf "$build"
 fi
-
 mkdir -p "$build"
-build=$(cd "$build" && pwd)
-case "$build/" in
-  "$root"/*) fail "build folder $build lies inside the repository" ;;
-esac
 
 # -----------------------------------------------------------------------------
 # Flow scripts
@@ -156,26 +175,31 @@ for run in "${runs[@]}"; do
   rm -f "$build/$run.json" "$build/$run.wall.json"
   if [[ $run == top ]]; then
     for unit in "${macros[@]}"; do
-      model=$build/results/asap7/tks_scu_$unit/base/${unit}_WC.lib
+      model=$build/results/asap7/tks_${block}_$unit/base/${unit}_WC.lib
       [[ -f $model ]] || fail "no timing model of $unit, lay out the unit first"
     done
-    clean_run tks_scu
-    echo "pnr: top with ${#macros[@]} units as macros"
-    config=("DESIGN_CONFIG=$root/syn/scu/config.mk" "BLOCKS=${macros[*]}")
+    clean_run "tks_$block"
+    config=("DESIGN_CONFIG=$config_top")
+    if ((${#macros[@]} > 0)); then
+      echo "pnr: $block top with ${#macros[@]} units as macros"
+      config+=("BLOCKS=${macros[*]}")
+    else
+      echo "pnr: $block laid out whole"
+    fi
     "${flow[@]}" "${config[@]}" finish > "$build/top.log" 2>&1 ||
       fail "top failed, see $build/top.log"
   else
-    [[ -f $root/syn/scu/$run/config.mk ]] || fail "no config for unit $run"
-    clean_run "tks_scu_$run"
+    [[ -f $root/syn/$block/$run/config.mk ]] || fail "no config for unit $run"
+    clean_run "tks_${block}_$run"
     echo "pnr: unit $run"
-    config=("DESIGN_CONFIG=$root/syn/scu/$run/config.mk")
+    config=("DESIGN_CONFIG=$root/syn/$block/$run/config.mk")
     "${flow[@]}" "${config[@]}" generate_abstract > "$build/$run.log" 2>&1 ||
       fail "$run failed, see $build/$run.log"
 
     # Both corner models of a unit carry the unit name as library name, and
     # OpenROAD warns about the second one. Each gets the corner in its name,
     # so that the libraries of the top run can be told apart.
-    results=$build/results/asap7/tks_scu_$run/base
+    results=$build/results/asap7/tks_${block}_$run/base
     for corner in WC BC; do
       sed -i -E "s/^library \(\"?$run\"?\)/library (${run}_$corner)/" "$results/${run}_$corner.lib"
       grep -q "^library (${run}_$corner)" "$results/${run}_$corner.lib" ||
@@ -188,8 +212,8 @@ for run in "${runs[@]}"; do
   fi
 
   # Technology mapping must have had the clock period as its delay target
-  nickname=tks_scu
-  [[ $run == top ]] || nickname=tks_scu_$run
+  nickname=tks_$block
+  [[ $run == top ]] || nickname=tks_${block}_$run
   period=$(cat "$build/results/asap7/$nickname/base/clock_period.txt" 2> /dev/null || true)
   [[ $period =~ ^[0-9.]+$ ]] || fail "$run: no clock period for technology mapping"
   grep -q "STA-1140" "$build"/logs/asap7/"$nickname"/base/*.log &&
@@ -208,4 +232,5 @@ done
 # -----------------------------------------------------------------------------
 
 echo "pnr: wall time $(($(date +%s) - started)) s"
-python3 "$root/scripts/flow_report.py" --block scu --pnr "$build" | tee "$build/summary.txt"
+python3 "$root/scripts/flow_report.py" --block "$block" --pnr "$build" --runs "${units[@]}" top |
+  tee "$build/summary.txt"

@@ -42,10 +42,16 @@ export WC_LIB_FILES            = $(WC_NLDM_LIB_FILES)
 export BC_LIB_FILES            = $(BC_NLDM_LIB_FILES)
 
 # -----------------------------------------------------------------------------
-# Floorplan
+# Floorplan, placement and timing repair
 # -----------------------------------------------------------------------------
 
 export CORE_UTILIZATION        = 45
 export PLACE_DENSITY           = 0.60
+export SKIP_LAST_GASP          = 1
+
+# Hold is repaired to 20 ps above zero at clock tree synthesis and after
+# global routing, because detailed routing changes the short paths again and
+# no repair follows it.
+export HOLD_SLACK_MARGIN       = 20
 
 export NUM_CORES               ?= 4

@@ -1,5 +1,5 @@
 # =============================================================================
-# tb_gls.py : gate-level arm, trip and recovery test
+# tb_gls_scu.py : supervisor gate-level arm, trip and recovery test
 # =============================================================================
 
 import json
@@ -12,7 +12,7 @@ from cocotb.utils import get_sim_time
 import encoder_stim as stim
 from model.scu import regs_model as model
 from model.scu import sample_model as sm
-from safety_probe import LatencyProbe, PinWatch, report_latency
+from safety_probe import LATENCY_RESULTS, LatencyProbe, PinWatch, report_latency
 from scu_seq import pins_high
 from tb_env import REG
 from tb_sample import SampleBench, open_window, pair
@@ -305,12 +305,13 @@ async def test_gate_level_arm_trip_recover(dut):
 
     outputs.stop()
     summary.update({
-        "clk_sys_cycles": outputs.edges,
-        "clk_sys_cycles_after_reset": outputs.edges - outputs.start_edge,
+        "cycles": outputs.edges,
+        "cycles_after_reset": outputs.edges - outputs.start_edge,
         "clk_ref_cycles": edges.count,
         "checked_edges": outputs.checks,
         "unknown_after_reset": len(outputs.unknown),
         "sim_time_ps": get_sim_time("ps"),
+        "latency": {name: cycles for name, cycles, _ in LATENCY_RESULTS},
     })
     with open(SUMMARY, "w") as record:
         json.dump(summary, record, indent=2)
