@@ -1,0 +1,20 @@
+# =============================================================================
+# tks_foc_pwm_cover.sby : PWM unit covers, PERIOD_W 4
+# =============================================================================
+
+[options]
+mode cover
+depth 40
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS -G PERIOD_W=4 tks_foc_pkg.sv tks_foc_pwm.sv tks_foc_pwm_formal.sv --top tks_foc_pwm_formal
+prep -top tks_foc_pwm_formal
+
+[files]
+rtl/foc/tks_foc_pkg.sv
+rtl/foc/tks_foc_pwm.sv
+rtl/common/tks_assert.svh
+formal/foc/tks_foc_pwm_formal.sv
