@@ -5,10 +5,12 @@
 `ifndef TKS_ASSERT_SVH
 `define TKS_ASSERT_SVH
 
-// Concurrent assertion, disabled while the domain is in reset
+// Concurrent assertion, disabled while the domain is in reset. Verilator can
+// see a clock edge in its first evaluation, before the testbench has driven
+// the reset, so nothing is checked at time zero.
 `ifndef SYNTHESIS
 `define TKS_ASSERT(name, clk, rst_n, prop) \
-  name: assert property (@(posedge clk) disable iff (!(rst_n)) (prop)) \
+  name: assert property (@(posedge clk) disable iff (!(rst_n) || $time == 0) (prop)) \
     else $error("%m: assertion %s failed", `"name`");
 `else
 `define TKS_ASSERT(name, clk, rst_n, prop)
