@@ -2099,7 +2099,7 @@ CTRL.DECOUPLE, PERIOD and CTRL.DOUBLE.
 In the steps below ta, tb and tc are the trimmed currents, v is the DC-link
 sample, theta and omega the position inputs, and P and D the copied PERIOD and
 DOUBLE. Constants with 1/K are computed at elaboration in the package, with K
-the gain of the 24 micro-rotations, K = prod over i = 0 to 23 of
+the gain of the 20 micro-rotations, K = prod over i = 0 to 19 of
 sqrt(1 + 2^-2i) (about 1.6467603). Each constant is its real value rounded to
 the nearest integer.
 
@@ -2110,7 +2110,7 @@ CA          2^24 / (3 K)                        3396005
 CB          2^24 / (sqrt(3) K)                  5882052
 S3          2^24 x sqrt(3) / 2                  14529495
 INVK        2^24 / K                            10188014
-A[i]        2^26 x atan(2^-i) / (2 pi)          A[0] = 8388608, A[23] = 1
+A[i]        2^26 x atan(2^-i) / (2 pi)          A[0] = 8388608, A[19] = 20
 SEED[k]     2^24 x 64 / (65 + 2k), k = 0 to 31  SEED[0] = 16519105
 =========== =================================== ==========
 
@@ -2134,7 +2134,7 @@ and a 26-bit residual angle Z (2^26 per turn):
 2. The two top bits of phi select a turn by 0, 90, 180 or 270 degrees:
    (X, Y) becomes (X, Y), (-Y, X), (-X, -Y) or (Y, -X).
    Z = 64 x (phi mod 2^18).
-3. For i = 0 to 23, with d = +1 when Z >= 0 and -1 otherwise:
+3. For i = 0 to 19, with d = +1 when Z >= 0 and -1 otherwise:
    X' = X - d x R(Y, i), Y' = Y + d x R(X, i), Z' = Z - d x A[i].
 4. The outputs are Sat24(R(X, 3)) and Sat24(R(Y, 3)).
 

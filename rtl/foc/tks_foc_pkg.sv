@@ -39,7 +39,7 @@ package tks_foc_pkg;
   // Rotator dimensions
   // ==========================================================================
 
-  localparam int unsigned RotIterations = 24;
+  localparam int unsigned RotIterations = 20;
   localparam int unsigned RotXyW = 27;
   localparam int unsigned RotXyShift = RotXyW - DataW;
   localparam int unsigned RotAngleW = 26;

@@ -125,7 +125,7 @@ module tks_foc_rotate
   end
 
   // ==========================================================================
-  // Stages 2 to 24: micro-rotations 1 to 23
+  // One micro-rotation per further stage
   // ==========================================================================
 
   // R(v, i) = (v >>> i) + v[i-1]. The rounding bit enters the adder as its
