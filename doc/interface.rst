@@ -2307,11 +2307,16 @@ state OFF.
 cut flop asynchronously, and that flop drives one AND cell on each gate pin.
 The cut is released at a clock edge only when the synchronized ``trip_ni`` is
 high in the cycle before and either HARDWARE is not latched or all six gate
-flops are off in that cycle. A short glitch therefore only removes on-time,
-and a pulse long enough to latch HARDWARE never lets a gate come back on. The
-filter latches HARDWARE at most TRIP_FILTER + 3 cycles after ``trip_ni``
-falls. HARDWARE and SOFTWARE trip the block in every run state, the sense
-causes only while RUNNING.
+flops are off in that cycle. The release also waits for ``trip_ni`` to pass a
+reset synchronizer of its own, so that a glitch too short for the
+synchronizer still ends at a clock edge. After a rejected glitch the pins
+follow the gate flops again from the cycle that starts at the third rising
+edge after ``trip_ni`` rises. A short glitch therefore only removes on-time,
+and a pulse long enough to latch HARDWARE never lets a gate come back on. With
+``trip_ni`` falling in cycle f and staying low, the filter asserts HARDWARE in
+cycle f + TRIP_FILTER + 1, so it is latched from cycle f + TRIP_FILTER + 2.
+HARDWARE and SOFTWARE trip the block in every run state, the sense causes
+only while RUNNING.
 
 A write of the clear key to TRIP_CLEAR succeeds only if no cause is asserted
 in that cycle and the synchronized ``trip_ni`` is high. It clears TRIP, and a
