@@ -20,6 +20,7 @@ WORST_COUNT = 10
 REQUIRED = {
     "scu": ("tks__wrapper__flops__name:", "tks__crossing__endpoints__from:"),
     "lockstep": ("tks__port_path__count",),
+    "foc": ("tks__port_path__count",),
 }
 RUNS = {
     "scu": ("tks_cordic_atan2", "tks_rma_atan2", "tks_motion", "tks_enc_frontend",
