@@ -327,3 +327,68 @@ R3 The cover point of a read and a write of one    Low      Left out of the lock
    shadow state only in RESTORE, when nothing
    writes it (asserted)
 == =============================================== ======== ============================================ ==============================================
+
+Review of the FOC Current Controller Plan
+=========================================
+
+The plan of the field-oriented current controller was given, with the
+requirements alone, to a reviewer who had no part in it. The five findings
+below were checked against the plan and the plan was changed. Test names refer
+to the cocotb tests in dv/tests/tb_foc_*.py and dv/unit/foc, the pytest items
+in dv/unit/foc/test_foc_model_accuracy.py and the SymbiYosys jobs in
+formal/foc/.
+
+== =============================================== ======== ============================================ ==============================================
+#  Failing case                                    Severity Fix                                          Test or run
+== =============================================== ======== ============================================ ==============================================
+F1 PERIOD 1000, DEADTIME 60, MIN_PULSE 100. C =    High     The high side is asked for below C on the    test_min_pulse_single, test_min_pulse_double,
+   PERIOD still asks for the low side in the one            way up and at or below C on the way down,    test_duty_zero_and_full, test_duty_single_256,
+   peak cycle, so the high switch is off for 61             so each half holds exactly C high cycles. C  test_duty_double_256 (every pulse at the
+   cycles at every peak. An old C = 90 followed by          and PERIOD - C are each 0 or at least        pins against the cycle model), formal job
+   C = 0 at the valley leaves an 89-cycle request,          MIN_PULSE, and PERIOD below 2 x MIN_PULSE    tks_foc_pwm (every reference stretch 0 or at
+   so the high switch is on for 29 cycles                   is refused                                   least MIN_PULSE), test_min_pulse_edges
+F2 PERIOD changes from 1000 to 2000 after an       High     Each pending set carries the PERIOD and      test_period_double_change,
+   update has read it, so its compare values run            DOUBLE of its update, and both change only   test_period_write_at_valley, closed_loop
+   against the new carrier. Speed in angle units            at a valley with a set that carries them.    (PERIOD and DOUBLE changed in CURRENT mode
+   per update doubles the feed-forward and the              Speed is in angle units per 2^16 cycles and  under the motor model), formal job
+   advance when DOUBLE is set                               the advance is scaled by the cycles per      tks_foc_pwm, test_advanced_angle
+                                                            update
+F3 TRIP_FILTER 16, trip_ni low for 17 cycles. The  High     The cut flop is cleared by trip_ni without   test_trip_pulse_lengths (1 to TRIP_FILTER + 4
+   pin cut lifts when trip_ni rises, but the                a clock and released only after the          cycles at random carrier phases),
+   latched OFF reaches the gate flops only three            synchronized trip_ni has been high and       test_trip_clock_stopped, test_trip_in_deadtime,
+   cycles later, so a high switch comes back on             either the filter rejected the pulse or the  test_trip_in_active_short, budget_hardware_trip,
+   into the fault                                           gate flops hold OFF                          formal job tks_foc_trip
+F4 DOUBLE, PERIOD 400, SAMPLE_TIMEOUT 1000, and    High     The time-out counts from the oldest          test_adc_stops_answering,
+   the ADC stops answering. A time-out restarted            unanswered trigger, a trigger while a        test_trigger_while_pending,
+   by every trigger never fires, and the PWM runs           conversion is pending trips at once, and     test_overcurrent_in_overrun_set,
+   the last compare values at a frozen angle                the checks run on dropped sets too           test_overcurrent_in_stray_set
+F5 With 18-bit voltages and a 16-bit advanced      High     24-bit datapath from Clarke to the compare   test_current_accuracy, test_compare_accuracy
+   angle, one voltage LSB is one compare count at           values, rotator X and Y of 27 bits with 20   (20,000 points at each shipped ADC_W, worst
+   PERIOD 65535 and the rounded advance moves a             micro-rotations, a 20-bit advanced angle     error and every miss printed), test_rotator,
+   compare value by up to 1.8 counts, so neither            with a 26-bit residual, and register values  test_rotator_random_gaps (one vector per
+   accuracy figure can be met                               rounded to 18 bits                           cycle), run_updates (RTL equal to the model)
+== =============================================== ======== ============================================ ==============================================
+
+Changes During the FOC Design
+=============================
+
+Working the datasheet through the model and the RTL found the cases below.
+Each changed the datasheet and the design.
+
+== =============================================== ======== ============================================ ==============================================
+#  Failing case                                    Severity Fix                                          Test or run
+== =============================================== ======== ============================================ ==============================================
+D1 vd just inside V_max. The q limit              Medium   Both limits are taken from the unrounded     test_compare_accuracy at ADC_W 10 (one miss of
+   sqrt(V_max^2 - vd^2) changes by V_max / L_q              product vdc x MOD_LIMIT, and a clamped d     2.61 counts in 20,000 points before the fix)
+   times the rounding error of V_max, so compare            axis leaves no room for the q axis
+   values miss the 2-count figure about 25 times
+   in a million points
+D2 The random flop state before reset meets a      Low      No assertion is checked at time zero, and    Every top-level test at several seeds
+   clock edge in Verilator's first evaluation, so           no unique case decodes flop bits that are
+   assertions and a one-hot unique case fire at             not one-hot before reset
+   time zero
+D3 A trip_ni glitch shorter than a cycle is never  Medium   The release of the cut also waits for        test_trip_pulse_lengths, formal job
+   seen by the synchronizer, so a release on the            trip_ni to pass a reset synchronizer of its  tks_foc_trip
+   synchronized level alone could meet the                  own
+   asynchronous clear's recovery time
+== =============================================== ======== ============================================ ==============================================
