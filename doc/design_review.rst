@@ -378,7 +378,7 @@ Each changed the datasheet and the design.
 == =============================================== ======== ============================================ ==============================================
 #  Failing case                                    Severity Fix                                          Test or run
 == =============================================== ======== ============================================ ==============================================
-D1 vd just inside V_max. The q limit              Medium   Both limits are taken from the unrounded     test_compare_accuracy at ADC_W 10 (one miss of
+D1 vd just inside V_max. The q limit               Medium   Both limits are taken from the unrounded     test_compare_accuracy at ADC_W 10 (one miss of
    sqrt(V_max^2 - vd^2) changes by V_max / L_q              product vdc x MOD_LIMIT, and a clamped d     2.61 counts in 20,000 points before the fix)
    times the rounding error of V_max, so compare            axis leaves no room for the q axis
    values miss the 2-count figure about 25 times
