@@ -2492,3 +2492,29 @@ same formulas without rounding (Clarke, rotation by theta or theta_adv as
 reals, modulation with the exact reciprocal), on random operating points with
 every trimmed current within the ADC range, the DC link between half and full
 scale, any angle, speed, ADVANCE and PERIOD, and MIN_PULSE at 0.
+
+FOC Design Decisions
+--------------------
+
+The design departs from the reviewed plan in the points below.
+
+* The rotator works on 27-bit X and Y with 20 micro-rotations. Its angle input
+  has the 20 bits of the advanced angle, and its residual angle carries six
+  more bits, so that the rounding of the 20 table entries stays well below the
+  accuracy budget. Fewer stages than the 24 first planned were enough for both
+  accuracy figures and save area.
+* The voltage limit takes both axes' limits from the unrounded product
+  vdc x MOD_LIMIT (FOC Update Sequence), because a q limit computed from the
+  rounded V_max missed the compare accuracy close to the d-axis limit.
+* The plan's ID_IQ and VD_VQ registers are split into ID_MEAS, IQ_MEAS,
+  VD_CMD and VQ_CMD, because each value has 18 bits.
+* The ADC is triggered and its sets are checked only while RUNNING. While
+  STOPPED the gates are off, and while TRIPPED a cause is already latched and
+  the safe state held, so no conversion is started.
+* A leg asks for OFF after the block enters RUNNING until the first set is
+  loaded, so the gates never run on a compare set of an earlier run.
+* DEADTIME is at least 1 and TRIG_DELAY below PERIOD, so that every hand-over
+  has a dead time and every update point its own trigger.
+* The release of the gate cut waits for a reset synchronizer of its own
+  (FOC Protection), so a glitch that the trip_ni synchronizer never sees
+  cannot meet the recovery time of the cut flop.
