@@ -50,6 +50,11 @@ module tks_foc_loop
   localparam int unsigned ClarkeW = CurrentW + 2;
   localparam int unsigned ClarkeShift = ADC_W + 3;
   localparam int unsigned VoltW = DataFracW;
+  localparam int unsigned LimitFracW = GainW;
+  localparam int unsigned LimitProductW = VoltW + LimitFracW;
+  localparam int unsigned RadicandW = 2 * VoltW;
+  localparam int unsigned SpillW = LimitProductW + LimitFracW + 1;
+  localparam int unsigned TermW = SpillW - 2 * LimitFracW;
   localparam int unsigned CyclesW = PeriodW + 1;
   localparam int unsigned AdvanceW = GainW + CyclesW;
   localparam int unsigned AdvanceSplit = CyclesW;
@@ -102,7 +107,9 @@ module tks_foc_loop
     OpKiQ      = 5'd13,
     OpKpQ      = 5'd14,
     OpFfQ      = 5'd15,
-    OpRadicand = 5'd16
+    OpRadicand = 5'd16,
+    OpCross    = 5'd17,
+    OpSquare   = 5'd18
   } mul_op_e;
 
   localparam int unsigned OpW = $bits(mul_op_e);
@@ -117,6 +124,8 @@ module tks_foc_loop
   localparam logic [StepW-1:0] FrontAdvLow = FrontAdvance + MulSteps + 1'b1;
   localparam logic [StepW-1:0] FrontAdvHigh = FrontAdvLow + 1'b1;
   localparam logic [StepW-1:0] FrontPsi = FrontAdvHigh + 1'b1;
+  localparam logic [StepW-1:0] FrontCross = FrontPsi + 1'b1;
+  localparam logic [StepW-1:0] FrontSquare = FrontCross + 1'b1;
   localparam logic [StepW-1:0] FrontTheta = FrontAdvHigh + MulSteps + 1'b1;
   localparam logic [StepW-1:0] FrontLast = FrontTheta;
 
@@ -135,6 +144,10 @@ module tks_foc_loop
 
   `TKS_STATIC_ASSERT(a_psi_in_front, FrontPsi + MulSteps <= FrontLast,
                      "PSI product must land within the front steps")
+  `TKS_STATIC_ASSERT(a_limit_before_cross, FrontLimit + MulSteps < FrontCross,
+                     "limit product must be kept before its fraction passes")
+  `TKS_STATIC_ASSERT(a_square_in_front, FrontSquare <= FrontLast,
+                     "fraction passes must be issued within the front steps")
   `TKS_STATIC_ASSERT(a_sum_q_in_control, ControlSumQ <= ControlLast,
                      "q output must be summed before the root starts")
 
@@ -372,30 +385,34 @@ module tks_foc_loop
   // Shared multiplier
   // ==========================================================================
 
-  mul_op_e                    op_issue;
-  logic signed [    MulW-1:0] operand_a;
-  logic signed [    MulW-1:0] operand_b;
-  mul_op_e                    op_out;
-  logic        [     OpW-1:0] op_tag;
-  product_t                   product;
+  mul_op_e                         op_issue;
+  logic signed [         MulW-1:0] operand_a;
+  logic signed [         MulW-1:0] operand_b;
+  mul_op_e                         op_out;
+  logic        [          OpW-1:0] op_tag;
+  product_t                        product;
 
-  logic        [ CyclesW-1:0] cycles_per_update;
-  logic        [   VoltW-1:0] vdc_scaled;
-  logic        [AdvanceW-1:0] advance_cycles_q;
-  logic        [   VoltW-1:0] vmax_q;
-  data_t                      wld_q;
-  data_t                      wlq_q;
-  data_t                      wpsi_q;
-  data_t                      id_q;
-  data_t                      iq_q;
-  data_t                      error_d_q;
-  data_t                      error_q_q;
-  data_t                      vd_q;
-  logic        [   VoltW-1:0] vd_magnitude_q;
+  logic        [      CyclesW-1:0] cycles_per_update;
+  logic        [        VoltW-1:0] vdc_scaled;
+  logic        [     AdvanceW-1:0] advance_cycles_q;
+  logic        [        VoltW-1:0] vmax_q;
+  logic        [LimitProductW-1:0] limit_product_q;
+  logic        [        VoltW-1:0] limit_whole;
+  logic        [   LimitFracW-1:0] limit_fraction;
+  data_t                           wld_q;
+  data_t                           wlq_q;
+  data_t                           wpsi_q;
+  data_t                           id_q;
+  data_t                           iq_q;
+  data_t                           error_d_q;
+  data_t                           error_q_q;
+  data_t                           vd_q;
+  logic        [        VoltW-1:0] vd_magnitude_q;
 
   assign cycles_per_update = job_q.double_update ? CyclesW'(job_q.period) :
       CyclesW'(job_q.period) << 1;
   assign vdc_scaled = VoltW'(job_q.vdc[ADC_W-1:0]) << (VoltW - ADC_W);
+  assign {limit_whole, limit_fraction} = limit_product_q;
 
   always_comb begin
     op_issue  = OpNone;
@@ -449,6 +466,16 @@ module tks_foc_loop
           operand_a = MulW'(copy_q.omega);
           operand_b = MulW'(copy_q.psi);
         end
+        FrontCross: begin
+          op_issue  = OpCross;
+          operand_a = MulW'(limit_fraction);
+          operand_b = MulW'(limit_whole);
+        end
+        FrontSquare: begin
+          op_issue  = OpSquare;
+          operand_a = MulW'(limit_fraction);
+          operand_b = MulW'(limit_fraction);
+        end
         default: ;
       endcase
     end else if (state_q == StControl) begin
@@ -483,11 +510,11 @@ module tks_foc_loop
           operand_a = MulW'(wld_q);
           operand_b = MulW'(id_q);
         end
-        // V_max^2 - vd^2 as one product of the sum and the difference
+        // Whole part of A^2 - (2^16 vd)^2 as a product of sum and difference
         ControlRadicand: begin
           op_issue  = OpRadicand;
-          operand_a = MulW'(vmax_q - vd_magnitude_q);
-          operand_b = MulW'((VoltW + 1)'(vmax_q) + (VoltW + 1)'(vd_magnitude_q));
+          operand_a = MulW'(limit_whole - vd_magnitude_q);
+          operand_b = MulW'((VoltW + 1)'(limit_whole) + (VoltW + 1)'(vd_magnitude_q));
         end
         default: ;
       endcase
@@ -524,8 +551,20 @@ module tks_foc_loop
   logic [AdvAngleW-1:0] advance_turn_q;
   logic [AdvAngleW-1:0] theta_adv_q;
   logic [AdvAngleW-1:0] theta_scaled;
+  logic [LimitProductW-1:0] fraction_cross_q;
+  logic [SpillW-1:0] fraction_spill;
+  logic [TermW-1:0] fraction_term;
+  logic [TermW-1:0] fraction_term_q;
+  logic [2*LimitFracW-1:0] unused_fraction_spill;
 
   assign theta_scaled = AdvAngleW'(copy_q.theta) << AngleShift;
+
+  // With A = 2^16 W + F, (A - B)(A + B) is 2^32 (W - |vd|)(W + |vd|) plus
+  // 2^17 W F + F^2. The last two terms do not depend on vd, so their part of
+  // the radicand is formed here and the control steps need one pass only.
+  assign fraction_spill = (SpillW'(fraction_cross_q) << (LimitFracW + 1)) +
+      SpillW'(product[2*LimitFracW-1:0]);
+  assign {fraction_term, unused_fraction_spill} = fraction_spill;
 
   // Only the low 44 bits reach the wrapped angle, so the sum stops there
   assign advance_sum = (AdvanceSumW'(product) << AdvanceSplit) + advance_low_q +
@@ -534,15 +573,20 @@ module tks_foc_loop
 
   always_ff @(posedge clk_i) begin
     unique case (op_out)
-      OpAlpha: park_x_q <= sat_data(round_shift(product, ClarkeShift));
+      OpAlpha:   park_x_q <= sat_data(round_shift(product, ClarkeShift));
       OpAdvance: advance_cycles_q <= product[AdvanceW-1:0];
-      OpLimit: vmax_q <= VoltW'(round_shift(product, GainW));
-      OpLd: wld_q <= sat_data(round_shift(product, 4));
-      OpLq: wlq_q <= sat_data(round_shift(product, 4));
-      OpPsi: wpsi_q <= sat_data(round_shift(product, 4));
-      OpAdvLow: advance_low_q <= product[AdvanceSumW-1:0];
+      OpLimit: begin
+        vmax_q          <= VoltW'(round_shift(product, LimitFracW));
+        limit_product_q <= product[LimitProductW-1:0];
+      end
+      OpCross:   fraction_cross_q <= product[LimitProductW-1:0];
+      OpSquare:  fraction_term_q <= fraction_term;
+      OpLd:      wld_q <= sat_data(round_shift(product, 4));
+      OpLq:      wlq_q <= sat_data(round_shift(product, 4));
+      OpPsi:     wpsi_q <= sat_data(round_shift(product, 4));
+      OpAdvLow:  advance_low_q <= product[AdvanceSumW-1:0];
       OpAdvHigh: advance_turn_q <= advance_turn;
-      default: ;
+      default:   ;
     endcase
 
     if (state_q == StFront && step_q == FrontTheta) begin
@@ -578,7 +622,10 @@ module tks_foc_loop
   data_t u_d;
   data_t u_q;
   logic hold_d_q;
+  logic beyond_d_q;
   logic [DataW-1:0] u_d_magnitude;
+  logic beyond_d;
+  data_t vd;
 
   function automatic data_t pi_output(data_t proportional, integ_t integral, data_t forward);
     logic signed [SumW-1:0] sum;
@@ -588,6 +635,19 @@ module tks_foc_loop
   endfunction
 
   assign u_d_magnitude = u_d_q < 0 ? DataW'(-u_d_q) : DataW'(u_d_q);
+
+  // 2^16 |u_d| > A exactly when |u_d| exceeds the whole part of A
+  assign beyond_d = u_d_magnitude > DataW'(limit_whole);
+
+  always_comb begin
+    if (!beyond_d) begin
+      vd = u_d_q;
+    end else if (u_d_q < 0) begin
+      vd = -data_t'(vmax_q);
+    end else begin
+      vd = data_t'(vmax_q);
+    end
+  end
 
   // VOLTAGE and DUTY take the references in place of the PI outputs
   always_comb begin
@@ -618,9 +678,10 @@ module tks_foc_loop
       u_d_q <= u_d;
     end
     if (state_q == StControl && step_q == ControlClampD) begin
-      vd_q           <= clamp(u_d_q, vmax_q);
-      vd_magnitude_q <= u_d_magnitude > DataW'(vmax_q) ? vmax_q : VoltW'(u_d_magnitude);
-      hold_d_q       <= held(u_d_q, vmax_q, error_d_q);
+      vd_q           <= vd;
+      vd_magnitude_q <= beyond_d ? limit_whole : VoltW'(u_d_magnitude);
+      beyond_d_q     <= beyond_d;
+      hold_d_q       <= held(u_d_q, limit_whole, error_d_q);
     end
     if (state_q == StControl && step_q == ControlSumQ) begin
       u_q_q <= u_q;
@@ -632,8 +693,12 @@ module tks_foc_loop
   // ==========================================================================
 
   logic [VoltW-1:0] limit_q;
+  logic [RadicandW-1:0] radicand;
   data_t vq;
   logic hold_q;
+
+  // A d axis beyond its limit leaves no room for q
+  assign radicand = beyond_d_q ? '0 : product[RadicandW-1:0] + RadicandW'(fraction_term_q);
 
   tks_foc_isqrt #(
       .ROOT_W(VoltW)
@@ -641,7 +706,7 @@ module tks_foc_loop
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .start_i   (op_out == OpRadicand),
-      .radicand_i(product[2*VoltW-1:0]),
+      .radicand_i(radicand),
       .done_o    (root_done),
       .root_o    (limit_q)
   );
