@@ -546,6 +546,11 @@ class FocEnv:
     async def start(self, reset_cycles=4):
         """Start the clock, the monitors and the ADC responder, then reset."""
         dut = self.dut
+
+        # A falling edge on rst_ni, so that the asynchronous resets act even
+        # where the random initial value of rst_ni was already low
+        dut.rst_ni.value = 1
+        await Timer(1, unit="ps")
         dut.rst_ni.value = 0
         self._idle_inputs()
         bus = ApbBus(
