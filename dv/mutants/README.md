@@ -1,7 +1,7 @@
 # Mutants
 
 Each block has its own table of mutants (scu.tsv for the supervisor,
-lockstep.tsv for the lockstep checker). The rows are deliberate test bugs.
+lockstep.tsv for the lockstep checker, foc.tsv for the current controller). The rows are deliberate test bugs.
 Each row is one line of the block's RTL with one fault from a fixed list of
 operators, drawn once with shuf by `scripts/mutants.py draw --block BLOCK`,
 half in control logic and half in the datapath. `make mutants` applies each row whose `ci` column is `yes` to a copy of the
