@@ -112,10 +112,10 @@ synth:
 
 # Layout and gate-level run, slow, so they stay out of ci
 pnr:
-	@set -e; $(foreach block,$(call only,scu lockstep),scripts/pnr.sh $(block);)
+	@set -e; $(foreach block,$(call only,scu lockstep foc),scripts/pnr.sh $(block);)
 
 gls:
-	@set -e; $(foreach block,$(call only,scu lockstep),scripts/gls.sh $(block);)
+	@set -e; $(foreach block,$(call only,scu lockstep foc),scripts/gls.sh $(block);)
 
 # -----------------------------------------------------------------------------
 # Models

@@ -22,6 +22,10 @@ REQUIRED = {
     "lockstep": ("tks__port_path__count",),
     "foc": ("tks__port_path__count",),
 }
+# Port-to-port paths that the layout must still time at both corners
+LAYOUT_PATHS = {
+    "foc": (("trip_ni", "pwm_high_o"), ("trip_ni", "pwm_low_o")),
+}
 RUNS = {
     "scu": ("tks_cordic_atan2", "tks_rma_atan2", "tks_motion", "tks_enc_frontend",
             "tks_regfile", "top"),
@@ -250,6 +254,32 @@ def pnr_summary(block, build, runs, problems):
         print_worst(worst_rows(metrics, set(), []))
         print(f"Liberty files of {run} per corner")
         print_liberty(metrics, problems)
+        if block in LAYOUT_PATHS:
+            print_layout_paths(block, run, metrics, problems)
+
+
+def print_layout_paths(block, run, metrics, problems):
+    slacks = defaultdict(dict)
+    for check, corner in CHECKS:
+        for (found_corner, start, end), slack in \
+                fields(metrics, f"tks__port_path__{check}__").items():
+            if found_corner == corner:
+                slacks[(start, end)][(check, corner)] = float(slack)
+    for pair in LAYOUT_PATHS[block]:
+        for key in CHECKS:
+            if key not in slacks.get(pair, {}):
+                problems.append(f"{run}: no {key[0]} path {pair[0]} -> {pair[1]} at {key[1]}")
+    for pair, found in slacks.items():
+        for (check, corner), slack in found.items():
+            if slack < 0:
+                problems.append(f"{run}: {check} fails on {pair[0]} -> {pair[1]} at {corner} "
+                                f"({slack:.1f} ps)")
+    print(f"Port-to-port paths of {run}, worst slack (ps)")
+    print(f"  {'From':<14} {'To':<14} "
+          + " ".join(f"{check + ' ' + corner:>10}" for check, corner in CHECKS))
+    for (start, end), found in sorted(slacks.items()):
+        cells = [f"{found[key]:>10.1f}" if key in found else f"{'-':>10}" for key in CHECKS]
+        print(f"  {start:<14} {end:<14} " + " ".join(cells))
 
 
 def main():

@@ -39,6 +39,19 @@ fi
 config_top=$root/syn/$block/config.mk
 [[ -f $config_top ]] || fail "no layout set-up $config_top"
 
+# The foc hardware trip runs from trip_ni through the clear pin of the cut
+# flop, and is timed only while the clear arcs are enabled. Each stage reads
+# the SDC that the stage before it wrote, so every one of them must keep the
+# variable and the trip exceptions, and signoff must still find the path at
+# both corners.
+sdc_keeps=()
+port_paths=0
+if [[ $block == foc ]]; then
+  sdc_keeps=("set sta_preset_clear_arcs_enabled 1" "set_max_delay:-from [get_ports {trip_ni}]"
+             "set_false_path:-from [get_ports {trip_ni}]")
+  port_paths=1
+fi
+
 # -----------------------------------------------------------------------------
 # Checks
 # -----------------------------------------------------------------------------
@@ -145,6 +158,37 @@ foreach clock [all_clocks] {
   }
 }
 
+# Port-to-port pairs per check and corner, worst slack of each
+if {$::env(TKS_PORT_PATHS)} {
+  foreach corner {WC BC} {
+    foreach {check delay} {setup max hold min} {
+      set pairs [dict create]
+      foreach input [all_inputs -no_clocks] {
+        set ends [find_timing_paths -path_delay $delay -scenes $corner -from $input \
+                    -to [all_outputs] -group_path_count 1000 -endpoint_path_count 1 \
+                    -unique_paths_to_endpoint]
+        foreach path_end $ends {
+          set from [regsub {\[\d+\]$} [get_full_name $input] ""]
+          set to [regsub {\[\d+\]$} [get_full_name [get_property $path_end endpoint]] ""]
+          set slack [get_property $path_end slack]
+          if {![dict exists $pairs $from $to] || [dict get $pairs $from $to] > $slack} {
+            dict set pairs $from $to $slack
+          }
+        }
+      }
+      dict for {from ends} $pairs {
+        dict for {to slack} $ends {
+          utl::metric_float \
+            "tks__port_path__${check}__corner:${corner}__from:${from}__to:$to" $slack
+        }
+      }
+      report_checks -path_delay $delay -scenes $corner -from [all_inputs -no_clocks] \
+        -to [all_outputs] -group_path_count 20 -endpoint_path_count 1 -digits 1 \
+        > $::env(REPORTS_DIR)/tks_port_${check}_$corner.rpt
+    }
+  }
+}
+
 report_checks -path_delay max -scenes WC -group_path_count 5 -digits 1 \
   > $::env(REPORTS_DIR)/tks_setup_WC.rpt
 report_checks -path_delay min -scenes BC -group_path_count 5 -digits 1 \
@@ -219,7 +263,24 @@ for run in "${runs[@]}"; do
   grep -q "STA-1140" "$build"/logs/asap7/"$nickname"/base/*.log &&
     fail "$run: a Liberty library was read twice under one name"
 
-  TKS_METRICS=$build/$run.json "${flow[@]}" "${config[@]}" run \
+  # Lines that every stage's SDC must carry, after the input copy of synthesis
+  if ((${#sdc_keeps[@]} > 0)); then
+    results=$build/results/asap7/$nickname/base
+    [[ -f $results/6_final.sdc ]] || fail "$run: no final SDC in $results"
+    for sdc in "$results"/[1-9]_*.sdc; do
+      [[ $sdc == */1_2_yosys.sdc ]] && continue
+      for keep in "${sdc_keeps[@]}"; do
+        if [[ $keep == *:* ]]; then
+          grep -A1 -F "${keep%%:*}" "$sdc" | grep -qF -- "${keep#*:}"
+        else
+          grep -qxF -- "$keep" "$sdc"
+        fi || fail "$run: $(basename "$sdc") lost '${keep/:/ }'"
+      done
+    done
+    echo "pnr: $run, every stage SDC keeps the clear arcs and the trip exceptions"
+  fi
+
+  TKS_PORT_PATHS=$port_paths TKS_METRICS=$build/$run.json "${flow[@]}" "${config[@]}" run \
     RUN_SCRIPT="$build/final_timing.tcl" RUN_LOG_NAME_STEM=tks_final \
     > "$build/$run.timing.log" 2>&1 || fail "signoff timing of $run failed, see $build/$run.timing.log"
   seconds=$(($(date +%s) - start))

@@ -35,6 +35,8 @@ BLOCKS = {
     "lockstep": Block("tks_lockstep", "tb_gls_lockstep", "rtl/lockstep/tks_lockstep.f",
                       "gls_lockstep_default", {},
                       ("trace_cycles", "trace_digest", "events", "steps", "registers")),
+    "foc": Block("tks_foc", "tb_gls_foc", "rtl/foc/tks_foc.f", "gls_foc_default", {},
+                 ("trace_cycles", "trace_digest", "accesses", "triggers", "sets")),
 }
 
 
