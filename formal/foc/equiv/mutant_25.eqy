@@ -1,0 +1,19 @@
+# =============================================================================
+# mutant_25.eqy : reset value of the vector flag of an assertion
+# =============================================================================
+
+[gold]
+read_slang -I gold/rtl/common --top tks_foc_modulator \
+  gold/rtl/foc/tks_foc_pkg.sv \
+  gold/rtl/foc/tks_foc_modulator.sv
+prep -top tks_foc_modulator
+
+[gate]
+read_slang -I gate/rtl/common --top tks_foc_modulator \
+  gate/rtl/foc/tks_foc_pkg.sv \
+  gate/rtl/foc/tks_foc_modulator.sv
+prep -top tks_foc_modulator
+
+[strategy sat]
+use sat
+depth 5
