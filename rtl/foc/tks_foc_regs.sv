@@ -666,6 +666,10 @@ module tks_foc_regs
   `TKS_ASSERT_KNOWN(a_cfg_known, clk_i, rst_ni, cfg_o)
   `TKS_COVER(c_w1c_meets_event, clk_i, rst_ni, events_write && (new_events != '0))
   `TKS_COVER(c_clear_refused, clk_i, rst_ni, clear_refused)
-  `TKS_COVER(c_enable_meets_trip, clk_i, rst_ni, ctrl_write && pwdata_i[CtrlEnableBit] && tripped_i)
+  // An ENABLE write meets a trip in the cycle of the cause, one cycle before
+  // tripped_i rises
+  logic enable_write;
+  assign enable_write = ctrl_write && pwdata_i[CtrlEnableBit];
+  `TKS_COVER(c_enable_meets_trip, clk_i, rst_ni, tripped_i && $past(!tripped_i && enable_write))
 
 endmodule
