@@ -15,7 +15,7 @@ BLOCKS    := scu lockstep foc
 BLOCK     ?= $(BLOCKS)
 
 # make ci runs only the blocks whose RTL, tests and proofs are in place
-CI_BLOCKS := scu lockstep
+CI_BLOCKS := scu lockstep foc
 
 # Shipped builds, one value per parameter of scripts/block.sh
 scu_BUILDS      := 18-1-1-1 18-0-1-1 18-1-0-1 18-1-1-0 18-0-0-1 18-0-1-0 18-1-0-0 18-0-0-0 \
