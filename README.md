@@ -1,7 +1,7 @@
 # Tokoroa-SCU
 
 Tokoroa-SCU is a repository of SystemVerilog safety blocks for the drive ASIC
-of a traction elevator, on ASAP7. It holds two blocks, each usable alone.
+of a traction elevator, on ASAP7. It holds three blocks, each usable alone.
 
 - tks_scu, release 1.0, is a dual-channel elevator safety supervisor. Two
   sin/cos encoders are trimmed and converted to angles by two diverse atan2
@@ -10,11 +10,13 @@ of a traction elevator, on ASAP7. It holds two blocks, each usable alone.
   system and reference clocks measure each other. Any fault de-energizes the
   brake and safety-chain outputs at once, and stage two requests a system
   reset unless software recovers in time.
-- tks_lockstep is a dual-core lockstep checker with rollback for the safety
-  microcontroller, described in its own section below.
+- tks_lockstep, release 1.0, is a dual-core lockstep checker with rollback
+  for the safety microcontroller, described in its own section below.
+- tks_foc is the field-oriented current controller of a traction inverter
+  with a dead-time-safe three-phase PWM, described in its own section below.
 
 The sections up to Known Issues describe the supervisor, and the build and
-test flow common to both blocks.
+test flow common to all blocks.
 
 ## Block Diagram
 
@@ -81,28 +83,29 @@ and the builds share one compiler cache.
 Every target takes the block on the command line (`make lint BLOCK=scu`,
 `make synth BLOCK=lockstep`) and runs every block without it. A block whose
 file list, tests, proofs or mutant table are missing fails the target. The
-latency, layout and gate-level targets exist for the supervisor only, so they
-take it alone by default and fail when another block is named.
+latency target exists for the supervisor only, takes it by default and fails
+when another block is named.
 
 | Target   | What it runs                                                                 |
 |----------|------------------------------------------------------------------------------|
 | lint     | verible-verilog-format --verify on the block's RTL and rtl/common, then Verilator -Wall and slang on every shipped build, with the lint.vlt waivers of rtl/common and of the block folder |
 | elab     | Yosys read_slang on every shipped build, no latch, loop, undriven or multiply driven net |
-| test     | The block's pytest selection (scu: dv/tests/test_*.py except test_ls_*, and dv/unit/atan2, lockstep: dv/tests/test_ls_*.py and dv/unit/lockstep) |
+| test     | The block's pytest selection (scu: dv/tests/test_*.py except test_ls_*, and dv/unit/atan2, lockstep: dv/tests/test_ls_*.py and dv/unit/lockstep, foc: dv/tests/test_foc_*.py and dv/unit/foc) |
 | coverage | The test selection with line and branch coverage from verilator_coverage and lcov, waivers in dv/coverage_waivers.txt anchored to source text, the cover points and, for scu, the random test's event counts |
 | latency  | Worst trip latency of each path of the supervisor, read from the simulation logs |
 | formal   | SymbiYosys proofs in formal/BLOCK/                                           |
 | mutants  | The one-line RTL mutants of dv/mutants/BLOCK.tsv against their tests, and the equivalence proofs of formal/BLOCK/equiv |
 | synth    | OpenROAD flow synthesis and static timing of the default build on ASAP7 from syn/BLOCK (not in CI) |
-| pnr      | OpenROAD flow layout of the default supervisor build on ASAP7, unit by unit (not in CI) |
-| gls      | Gate-level cocotb run of the flat supervisor netlist in Icarus from X, and the driver flop check (not in CI) |
+| pnr      | OpenROAD flow layout of the default build on ASAP7 (scu unit by unit, lockstep and foc whole), signoff timing at WC and BC (not in CI) |
+| gls      | Gate-level cocotb test of the flat netlist in Icarus from X, held against the same test on the RTL, and for scu the driver flop check (not in CI) |
 | model    | scripts/model.sh (not in CI)                                                 |
 
 The shipped builds of the supervisor are SAMPLE_W = 18 with every combination
 of the three options, and SAMPLE_W = 10, 16 and 24 with every option present.
 The shipped builds of the lockstep checker set SKEW, NSTATE and QUEUE_DEPTH to
 2, 64 and 12 (the default), 1, 32 and 4, and 4, 64 and 12, with every other
-parameter at its default. The tools (Verilator 5.052, slang, Verible, Yosys
+parameter at its default. The shipped builds of the current controller are
+ADC_W = 12 (the default), 10 and 16. The tools (Verilator 5.052, slang, Verible, Yosys
 with read_slang, SymbiYosys, eqy, Icarus Verilog 13, the OpenROAD flow
 scripts) come with the machine image. The Python packages are listed in
 dv/requirements.txt. After an RTL edit, `scripts/mutants.py relocate` brings
@@ -113,13 +116,28 @@ JSON metrics, Yosys `stat -json` and the metrics that the timing scripts
 write through OpenROAD. The coverage summary (scripts/coverage_report.py)
 reads the lcov tracefiles. A missing report or section fails either one.
 
-.ci/run passed for both blocks in a clean clone with an empty HOME in 21
-minutes on eight cores, while a layout run shared the machine. On two cores
-(taskset, with JOBS = 2) the lockstep targets took 13 minutes (lint 4 s, elab
-6 s, coverage 389 s, formal 109 s, mutants 287 s). The supervisor's targets
-took about 42 minutes when they were last timed on two cores, before the tests
-added in this release, so CI takes about 55 minutes on two cores, above the
-half hour it aims at.
+.ci/run passed for both blocks in a clean clone with an empty HOME in 3,388 s
+(56 minutes) on two cores (taskset, with JOBS = 2), while a layout run and
+other jobs used the remaining cores of the machine. That is above the half
+hour that CI aims at. The time of each target and block in that run is given
+below in seconds. The package installation took 11 s. Lint and elab check both
+blocks in one call, so their split comes from one further call per block on
+the same two cores.
+
+| Target   | scu   | lockstep | foc  |
+|----------|-------|----------|------|
+| lint     | 133   | 7        | 4    |
+| elab     | 15    | 8        | 2    |
+| coverage | 1,457 | 286      | 319  |
+| latency  | 0.3   | none     | none |
+| formal   | 158   | 116      | 176  |
+| mutants  | 851   | 307      | 398  |
+| Total    | 2,614 | 724      | 899  |
+
+The foc column was measured later, in a clean clone with an empty HOME on two
+cores (taskset, JOBS = 2) while two layout runs used other cores, by one make
+call per target. The block's share is 899 s, about 15 minutes, so CI on two
+cores now takes about 71 minutes in all.
 
 ## Measured Results
 
@@ -185,25 +203,26 @@ with their reasons in the table.
 
 ## Layout
 
-The default build passes 40,000 cells, so `make pnr` lays it out unit by
-unit with the stock OpenROAD flow, from syn/scu/config.mk. The CORDIC channel,
-the reciprocal-multiply-arctangent channel, the motion unit, one encoder front
-end (both instances are the same module) and the register file are each laid
-out alone, with the parameters that the default top passes and the unit
-constraints of syn/scu/unit.sdc (clk_sys at 3,000 ps, every port at 30 % of the
-period maximum and 5 % minimum). The rest of the top is laid out with
-syn/scu/constraint.sdc through the flow's own hierarchical support (BLOCKS), with
-the two channels, the motion unit and the encoder front end as macros. The
-register file cannot be a macro, because its encoder configuration output is
-an unpacked array, so it is laid out a second time among the top's own cells.
+The default build passes 40,000 cells, so `make pnr BLOCK=scu` lays it out
+unit by unit with the stock OpenROAD flow, from syn/scu/config.mk. The CORDIC
+channel, the reciprocal-multiply-arctangent channel, the motion unit, one
+encoder front end (both instances are the same module) and the register file
+are each laid out alone, with the parameters that the default top passes and
+the unit constraints of syn/scu/unit.sdc (clk_sys at 3,000 ps, every port at
+30 % of the period maximum and 5 % minimum). The rest of the top is laid out
+with syn/scu/constraint.sdc through the flow's own hierarchical support
+(BLOCKS), with the two channels, the motion unit and the encoder front end as
+macros. The register file cannot be a macro, because its encoder configuration
+output is an unpacked array, so it is laid out a second time among the top's
+own cells.
 
-The runs below were measured by one `make pnr` from an empty build folder,
-with no step resumed by hand (signoff timing after detailed routing, worst
-clk_sys slack in ps, cells without fill and tap cells, the top's area with its
-macros). The whole run took 15,185 s (4 h 13 min) with NUM_CORES = 4 on an
-eight-core machine shared with other jobs, of which the top took 5,240 s.
-Every net is routed and the router reports no DRC violation. In the top run
-clk_ref has +2603.6 ps of setup slack at WC and +26.8 ps of hold slack at BC.
+The runs below were measured by one `make pnr BLOCK=scu` from an empty build
+folder, with no step resumed by hand (signoff timing after detailed routing,
+worst clk_sys slack in ps, cells without fill and tap cells, the top's area
+with its macros). The whole run took 15,185 s (4 h 13 min) with NUM_CORES = 4
+on an eight-core machine shared with other jobs, of which the top took
+5,240 s. Every net is routed and the router reports no DRC violation. In the
+top run clk_ref has +2603.6 ps of setup slack at WC and +26.8 ps of hold slack at BC.
 The run laid out the supervisor RTL as it stood before two later changes of
 this release (NMI on a fall of the armed level in tks_fault_mgr.sv, and the
 monitor reset values taken from one package constant), so those two edits are
@@ -227,30 +246,39 @@ and the FF libraries and the four models ending in _BC.lib at BC. The summary
 of `make pnr` lists the Liberty files of each corner for every run, and the
 run fails if OpenROAD reports a library read twice under one name.
 
-`make synth` synthesizes the default build hierarchically to 78,204 cells,
-and the flat synthesis of `make gls` gives 65,290 cells. Before placement the
-worst clk_sys setup slack at the slow corner is +143 ps (hierarchical) and
-+233 ps (flat), both on the APB read path, the worst hold slack is +31 ps at
-the fast corner, and clk_ref has more than 2.8 ns of setup slack. Recovery,
-removal and the data pins fed only by a reset synchronizer are left to the
-placed design. The hierarchical netlist and the unit netlists have the same
-cell counts with the mapping delay target as they had without it.
+On the current RTL, `make synth BLOCK=scu` synthesizes the default build
+hierarchically to 80,521 cells, and the flat synthesis of `make gls BLOCK=scu`
+gives 65,907 cells. Before placement the worst clk_sys setup slack at the slow
+corner is +143 ps (hierarchical) and +276 ps (flat), both on the APB read
+path, the worst hold slack is +31 ps at the fast corner, and clk_ref has more
+than 2.8 ns of setup slack. Recovery, removal and the data pins fed only by a
+reset synchronizer are left to the placed design.
 
-`make gls` synthesizes the default build flat and runs one cocotb test on the
-netlist in Icarus Verilog with the platform's cell models, every flop starting
-from X. The test arms the block, runs both encoders, trips on a door opened
-outside the zone, a software trip (through stage two and HALTED) and an
-amplitude fault, and recovers each time, with causes and positions checked
-against the model. brake_en_o, chain_en_o, nmi_o, sys_rst_req_o, pready_o,
-pslverr_o, enc0_ready_o and enc1_ready_o were known at every clk_sys edge
-after reset (7,718 edges over 3,956 clk_sys cycles). The trip latencies and
-the stage-two timing matched the RTL run of the same test. Four separate flops
-drive the four driver pins, which the flow's static timing engine checks on
-the netlist. The whole target took 12 minutes.
+`make gls BLOCK=scu` synthesizes the default build flat and runs one cocotb
+test on the netlist in Icarus Verilog with the platform's cell models, every
+flop starting from X. The test arms the block, runs both encoders, trips on a
+door opened outside the zone, a software trip (through stage two and HALTED)
+and an amplitude fault, and recovers each time, with causes and positions
+checked against the model. The same test then runs on the RTL in Verilator,
+and the target fails unless the trip latencies and the stage-two timing of the
+two runs are equal. The results below were measured on the current RTL, with
+the NMI and monitor reset value changes, and the whole target took 1,185 s.
+
+| Item (`make gls BLOCK=scu`)                               | Result            |
+|-----------------------------------------------------------|-------------------|
+| Cycles run (after reset)                                  | 3,956 (3,859)     |
+| clk_sys edges checked for unknown outputs, unknown found  | 7,718, none       |
+| Door, software trip and amplitude latencies (cycles)      | 3, 1, 6 in both runs |
+| Stage-two delay and reset pulse                           | equal in both runs |
+| Separate flops behind the four driver pins                | 4                 |
+
+The outputs checked are brake_en_o, chain_en_o, nmi_o, sys_rst_req_o,
+pready_o, pslverr_o, enc0_ready_o and enc1_ready_o. The flow's static timing
+engine checks the four driver flops on the netlist.
 
 ## Known Issues
 
-- The default build synthesizes to 78,204 cells (hierarchical) and 65,290
+- The default build synthesizes to 80,521 cells (hierarchical) and 65,907
   (flat), against an expected 30,000 to 45,000. The motion unit, the
   two front ends and the CORDIC channel account for most of it, and their
   sizing has not been revisited.
@@ -272,11 +300,10 @@ the netlist. The whole target took 12 minutes.
   channel is never set. Its width was kept, because narrowing it would change
   the multiplier split and the latency.
 - The gate-level run is zero-delay, without SDF or timing checks, on the
-  synthesized netlist of one build and one seed, and it has not been repeated
-  since NMI also rises when a reference reset clears the armed level.
+  synthesized netlist of one build and one seed.
 - The layout figures are from RTL that predates the NMI and monitor reset
-  value changes of this release. `make pnr` has not been repeated on the
-  current RTL.
+  value changes of this release. `make pnr BLOCK=scu` has not been repeated
+  on the current RTL, because it takes more than four hours.
 - The unit port budget of syn/scu/unit.sdc was 40 % of the period at first. The
   encoder front end (-102 ps, configuration to loss_o) and the motion unit
   (-49 ps, disagree_o) missed it, and the budget was set to 30 %, where both
@@ -376,8 +403,9 @@ every ordering rule and every row of the datasheet's table of requests that
 meet, permanent faults, rollback disabled, faults during a device read, upsets
 deposited in every protected store, the self-test passing and failing on a
 stuck comparator bit, drain time-outs, a second fault in each recovery step,
-and resets alone, in mid-traffic, in each recovery step and with an access on
-every port in the first cycle after.
+resets alone, in mid-traffic, in each recovery step and with an access on
+every port in the first cycle after, and answers that the system still owes on
+either bus after a reset of the checker alone.
 
 ### Measured Results
 
@@ -398,8 +426,11 @@ with nothing outstanding.
 The two Murphi models of the data port pass under `make model` (outside CI):
 the message-level model in 2,511 states (below 1 s) and the pipeline model in
 939,325 states (43 to 51 s on two threads). `make coverage BLOCK=lockstep`
-measured 100 % of the lockstep RTL lines (890) and branches (3,088) after the
-waivers in dv/coverage_waivers.txt, and 27 of the 28 cover points. `make
+measured 100 % of the lockstep RTL lines (898) and branches (3,115) after the
+waivers in dv/coverage_waivers.txt, and hit all 29 reachable cover points. The
+cover point of a read and a write of one address in one cycle of the RAM
+wrapper is left out of that count, because the checkpoint reads the shadow
+state only in RESTORE, when nothing writes it (asserted). `make
 mutants BLOCK=lockstep` killed 25 of the 30 mutants of dv/mutants/lockstep.tsv
 with their tests, 3 were proved equivalent and 2 are waived with their
 reasons. `make formal BLOCK=lockstep` proves, without a depth bound, the skew
@@ -412,11 +443,62 @@ answers in request order. Those data port proofs reduce data to tag bits and
 start from reset only.
 
 `make synth BLOCK=lockstep` synthesizes the default build hierarchically to
-34,539 cells and 5,693 flops, against the plan's estimate of about 5,000 flops.
-Before placement the worst setup slack is +591 ps at the slow corner and
-+908 ps at the fast one, and the worst hold slack is +67 ps and +31 ps. The
-eight comparators stay separate modules in the netlist. The block has not been
-laid out.
+34,405 cells and 5,695 flops, against the plan's estimate of about 5,000 flops.
+Before placement the worst setup slack is +576 ps at the slow corner and
++898 ps at the fast one, both from sys_data_rsp_valid_i to the next system
+data request, and the worst hold slack is +67 ps and +31 ps. The eight
+comparators stay separate modules in the netlist.
+
+### Layout
+
+Below 40,000 cells the checker is laid out whole. `make pnr BLOCK=lockstep`
+takes the default build through the stock OpenROAD flow from
+syn/lockstep/config.mk and syn/lockstep/constraint.sdc, with clk_i at
+3,000 ps and separate minimum and maximum delays on every port. Hold is
+repaired to a margin of 20 ps at clock tree synthesis and after global
+routing. The figures below were measured by one run of the target from an
+empty build folder, with no step resumed by hand and NUM_CORES = 3 on an
+eight-core machine shared with other jobs (signoff timing after detailed
+routing, worst clk_i slack in ps, cells without fill and tap cells).
+
+| Run (`make pnr BLOCK=lockstep`) | Cells  | Area (um2) | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Unrouted |
+|---------------------------------|--------|------------|----------|----------|---------|---------|-----|----------|
+| tks_lockstep, whole             | 36,458 | 5,129.1    | +344.9   | +797.4   | +60.2   | +28.1   | 0   | 0        |
+
+The run took 8,629 s (2 h 24 min), of which detailed routing took 1 h 40 min.
+Clock tree synthesis added 2,318 hold buffers for the margin, global routing
+found no overflow at 48 % utilization, and detailed routing reached zero
+violations after eight iterations. The SS libraries are read at WC and the FF
+libraries at BC.
+
+### Gate-Level Run
+
+`make gls BLOCK=lockstep` synthesizes the default build flat (34,102 cells,
+with the eight comparators kept as modules) and runs one cocotb test on the
+netlist in Icarus Verilog with the platform's cell models, every flop starting
+from X. The test runs the directed program dv/tests/cases/lockstep/smoke.s with
+backpressure and response delays on both buses. After the last device read of
+the program it arms INJECT on a retire beat of the trail core, and the checker
+rolls back once. The system data bus events and the final state of both cores
+are checked against the golden executor, and the counters, CAUSE and
+MISMATCH_GROUP against the one rollback. The same test then runs on the RTL in
+Verilator, and the target fails unless the netlist run matches it in every
+cycle after reset (the control outputs, and every payload while its valid is
+high), in the bus events, in the recovery steps and in eight registers read at
+the end. The results below were measured by one run of the target, which took
+207 s.
+
+| Item (`make gls BLOCK=lockstep`)                            | Result        |
+|-------------------------------------------------------------|---------------|
+| Cycles run (after reset)                                    | 379 (373)     |
+| clk_i edges checked for unknown control outputs, unknown found | 747, none  |
+| Rollbacks, system data bus events                           | 1, 17         |
+| Cycles after reset that differ from the RTL run             | 0 of 373      |
+
+The control outputs checked are the fetch and data request readies, the
+response valids, flush, restore valid and restart of both cores,
+sys_fetch_req_valid_o, sys_data_req_valid_o, fatal_o, irq_o, pready_o and
+pslverr_o. All of them were known from the first clock edge in reset.
 
 ### Known Issues
 
@@ -424,14 +506,189 @@ laid out.
   first adds 2 cycles beyond the answers owed ahead of it, against the read
   latency target of 1. The queue head goes first by the ordering rules, so the
   target does not hold in that case. The budget test lists it as a known issue.
-- The datasheet requires the system buses to be reset with the checker. A
-  system that still answers requests accepted before a reset of the checker
-  alone stops the simulation on the fetch port's response assertion. That
-  test runs only with TKS_LS_KNOWN_ISSUES=1.
-- The cover point of a read and a write of one address in one cycle of the
-  RAM wrapper is never hit, because the checkpoint reads the shadow state only
-  in RESTORE, when nothing writes it (asserted).
 - Two lockstep mutants are waived: one in a simulation-only collision check of
   the RAM wrapper, one whose out-of-range index Verilator masks, so that no
   simulation can see it.
-- The flop count (5,693) exceeds the plan's estimate of about 5,000.
+- The flop count (5,695) exceeds the plan's estimate of about 5,000.
+- The gate-level run is zero-delay, without SDF or timing checks, on the flat
+  netlist of the default build and one program.
+
+## FOC Current Controller
+
+tks_foc is the field-oriented current controller of a traction inverter with
+a dead-time-safe three-phase PWM. It is usable without the other blocks and
+shares only the primitives of rtl/common with them. Once per update it takes a
+set of ADC samples with the rotor angle and speed, transforms the currents
+into the rotor frame, runs a PI controller with decoupling and conditional
+integration on each axis, limits the voltage vector to what the DC link can
+deliver, rotates it back with the angle advanced for the control delay and
+turns it into three compare values by min-max space-vector modulation. A
+center-aligned carrier loads the compare set at its update points, and a
+dead-band unit per leg drives the gates. Its datasheet is the "FOC Current
+Controller" part of doc/interface.rst.
+
+### Block Diagram
+
+```
+                                 clk_i domain (333 MHz)
+  adc_*_i, pos_*_i ──► tks_foc_sense ──token──► tks_foc_loop ◄──► tks_foc_rotate
+       ▲               (trim, checks,           (Clarke, PI,       (pipelined CORDIC,
+       │                time-out)                limit, root,        Park and inverse
+       │                   │ causes              shared multiplier)  Park passes)
+  adc_trig_o               ▼                        │
+       ▲             tks_foc_trip ◄── trip_ni       ▼
+       │             (latch, filter,        tks_foc_modulator (reciprocal,
+       │              cut flop) ──┐          min-max, minimum pulse)
+       │                 │ safe   │                 │ pending set
+  tks_foc_pwm ◄──────────┼────────┼─────────────────┘
+  (carrier, update       ▼        ▼
+   points, run state) ─► tks_foc_deadband x 3 ──► AND cells ──► pwm_high_o, pwm_low_o
+  APB4 ──► tks_foc_regs ──► configuration, irq_o
+```
+
+### Features
+
+- Offset trim, two- or three-phase current reconstruction, over-current,
+  phase-sum and DC-link checks on every set that arrives while running,
+  dropped ones included, and a sample time-out counted from the oldest
+  unanswered trigger.
+- Clarke and Park with 1/K of the rotator folded into the constants, PI on d
+  and q with decoupling feed-forward and conditional integration, 40-bit
+  integrators that keep the whole of Ki x error, a voltage limit with d
+  priority and a one-bit-per-cycle square root, and an angle advance scaled by
+  the cycles per update.
+- One pipelined CORDIC rotator of 20 micro-rotations that takes a vector per
+  cycle and serves both passes of an update.
+- Min-max modulation normalized by a DC-link reciprocal from a seed table and
+  two Newton steps, compare values clamped and held to the minimum pulse.
+- Center-aligned carrier with valley and optional peak updates, compare sets
+  loaded whole with the PERIOD and DOUBLE they were computed for, and an ADC
+  trigger after a programmed delay.
+- Dead time on every hand-over of every leg, also into and out of the safe
+  states OFF, ASC_LOW and ASC_HIGH, and a hardware trip input that cuts all six
+  gates without a clock edge.
+- APB4 registers with lock, stopped-only fields, keyed trip clear and software
+  trip, sticky events, saturating counters, and a register header
+  (sw/tks_foc_regs.h).
+
+### Parameters
+
+The block has one parameter. The shipped builds are ADC_W = 12 (the default),
+10 and 16.
+
+| Parameter | Default | Range    |
+|-----------|---------|----------|
+| ADC_W     | 12      | 10 to 16 |
+
+### Verification
+
+The transaction-level model (dv/model/foc/update_model.py) computes each
+update bit for bit from the datasheet's formats, and a cycle model
+(dv/model/foc/cycle_model.py) predicts the carrier, update points, compare
+loading, dead time, safe states, trips and triggers cycle by cycle. Both were
+written from the datasheet. NumPy in double precision is the independent
+reference of the accuracy figures. A closed-loop test connects the RTL to a
+NumPy model of a permanent-magnet synchronous motor through the gate pins,
+measuring each leg's on time per period, and compares the currents with a
+double-precision controller driving the same motor.
+
+The top-level tests check every update against the model in CURRENT, VOLTAGE
+and DUTY modes, the gates against the cycle model, every trip cause in every
+safe state, trip_ni pulses of 1 to TRIP_FILTER + 4 cycles at random carrier
+phases and with the clock stopped, an ADC that stops answering, over-current
+in dropped sets, PERIOD and DOUBLE changed while running, duty 0, PERIOD and
+values around MIN_PULSE across update points, the register rules, every mode
+change, the rows of the datasheet's table of requests that meet, and resets in
+mid-update, during a dead time and during an active short circuit with an
+access on every port in the first cycle after. The rotator and the dead-band
+unit have testbenches of their own.
+
+### Measured Results
+
+The accuracy was measured by `make test` (dv/unit/foc/test_foc_model_accuracy.py)
+on 20,000 random operating points at each shipped ADC_W, against NumPy in
+double precision. The RTL matched the model on every update of the top-level
+update test and on 20,000 vectors of the rotator testbench.
+
+| ADC_W | id, iq worst error (LSB of 18 bits) | Compare values in VOLTAGE mode, worst error (counts) | Misses |
+|-------|--------------------------------------|------------------------------------------------------|--------|
+| 12    | 0.544                                | 1.20                                                 | 0      |
+| 10    | 0.554                                | 1.19                                                 | 0      |
+| 16    | 0.549                                | 1.30                                                 | 0      |
+
+The budgets below were measured by `make test` (dv/tests/tb_foc_budget.py,
+which prints each figure as a BUDGET line) at ADC_W = 12, with DEADTIME 12 and
+TRIP_FILTER 1, 4 and 16.
+
+| Item                                             | Measured              | Budget                 |
+|--------------------------------------------------|-----------------------|------------------------|
+| Update latency, sample set to complete set       | 93 cycles             | 128                    |
+| Update rate at PERIOD 256 with DOUBLE            | 62 of 62 update points | every point           |
+| Digital trip, over-current set to gates off      | 3 cycles              | 4                      |
+| HARDWARE latched after trip_ni falls             | TRIP_FILTER + 2       | TRIP_FILTER + 3        |
+| Gates with the clock stopped                     | off at once           | off                    |
+| Dead time on an uncut hand-over                  | exactly 12            | DEADTIME               |
+
+The closed-loop test (dv/tests/tb_foc_motor.py, `make test`) ran 2,241
+updates over 8.1 electrical turns. The currents stayed within 0.00065 pu of
+the double-precision reference, the steps of the q and d currents overshot by
+at most 0.0012 pu, recovery after voltage-limit saturation and the DC-link
+steps by at most 0.0162 pu, and PERIOD and DOUBLE changed while running moved
+the current by at most 0.006 pu (bounds 0.01 and 0.02 pu).
+
+`make coverage BLOCK=foc` measured 95.1 % of the block's RTL lines (1,073 of
+1,128) and 94.3 % of its branches (3,032 of 3,214) with no waiver, and hit all
+19 cover points. `make formal BLOCK=foc` proves, without a depth bound, that
+the dead-band unit never turns both gates on and keeps at least DEADTIME
+cycles with both off before every turn-on for any request sequence (DEADTIME
+of 12 bits by k-induction, and of 4 bits by pdr), that a latched trip holds
+the safe state until a successful clear and that the gate cut is released only
+under its rule, and that the PWM unit changes its active compare set only at
+update points, as a whole and with its PERIOD and DOUBLE, with every reference
+stretch not ended by a trip at least MIN_PULSE long (PERIOD of 4 bits, pending
+sets assumed to obey the minimum-pulse rule). `make mutants BLOCK=foc` killed
+21 of the 30 mutants of dv/mutants/foc.tsv with their tests, 7 were proved
+equivalent by the proofs of formal/foc/equiv and 2 are waived with their
+reasons in the table.
+
+`make synth BLOCK=foc` synthesizes the default build hierarchically to 49,009
+cells and 4,759 flops (rotator 16,502, loop with its multiplier and square
+root 15,777, modulator 9,053, registers 4,407). Before placement the worst
+setup slack is +691 ps at WC and +798 ps at BC and the worst hold slack +66 ps
+and +31 ps. The path from trip_ni through the cut flop's clear pin to the gate
+pins is timed, with +691 ps of setup slack against its one-period budget.
+
+`make gls BLOCK=foc` synthesizes the default build flat (42,117 cells) and runs
+one cocotb test on the netlist in Icarus Verilog with the platform's cell
+models, every flop starting from X. The test runs five updates in DUTY mode and
+five in CURRENT mode, each checked against the model, then a software trip and
+its clear. pwm_high_o, pwm_low_o, adc_trig_o, irq_o, state_o, pready_o and
+pslverr_o were known at every one of 85,090 clock edges after reset, and
+already from the first edge in reset. The output trace, every APB access, the
+triggers and the sample sets matched the RTL run of the same test. The whole
+target took 1,445 s.
+
+### Known Issues
+
+- The default build synthesizes to 49,009 cells (hierarchical) and 42,117
+  (flat), against the target of fewer than 40,000. The first synthesis, with
+  24 micro-rotations in the rotator, gave 49,353. The rotator was cut to 20,
+  which both accuracy figures allow, but the count barely fell. Two further
+  savings were found and not made: the modulator could share the loop's
+  multiplier (about 3,500 cells), and the rotator could take two
+  micro-rotations per stage.
+- tks_foc_loop.sv has about 740 lines that are neither blank nor comments,
+  declarations and assertions included, above the guide of about 600 lines of
+  logic per file. It was not split.
+- A TRIG_DELAY raised above the carrier's PERIOD before the valley that loads a
+  raised PERIOD leaves that update point without a trigger. The registers check
+  TRIG_DELAY against the PERIOD register only, and the datasheet gives the
+  order of the writes instead.
+- The path from the sample checks through the trip unit's clear condition to
+  pslverr_o is combinational within one cycle (timed, +735 ps of setup slack
+  before placement).
+- Two mutants are waived (rows 21 and 26 of dv/mutants/foc.tsv). An induction
+  proof of row 21 did not finish in ten minutes, and row 26 spans the
+  multiplier schedule of a whole update.
+- The gate-level test waits about 33,000 cycles for the first valley at the
+  reset PERIOD, so it is slow (about 24 minutes).
