@@ -668,6 +668,22 @@ already from the first edge in reset. The output trace, every APB access, the
 triggers and the sample sets matched the RTL run of the same test. The whole
 target took 1,445 s.
 
+### Layout
+
+`make pnr BLOCK=foc` lays the default build out whole with the stock
+OpenROAD flow, from syn/foc/config.mk and syn/foc/constraint.sdc, at 333 MHz
+with the WC and BC corners and separate minimum and maximum delays on every
+port. trip_ni is timed to the gate pins as a pin-to-pin path through the clear
+pin of the cut flop, and the target checks that every stage's SDC keeps the
+clear arcs enabled and the trip exceptions. One run has been made, on the RTL
+that is on main but for one cover point, which does not reach synthesis. It
+was stopped once at detailed routing and resumed there with more cores. After
+clock tree synthesis it held 49,862 cells at 45.8 % utilization, with 639 hold
+buffers and no setup violation. After global routing there was no overflow,
+the setup slack was +467 ps and the hold slack +24.7 ps at the flow's own
+check. Detailed routing had not finished when these figures were written,
+so the signoff figures are still open.
+
 ### Known Issues
 
 - The default build synthesizes to 49,009 cells (hierarchical) and 42,117
@@ -692,3 +708,6 @@ target took 1,445 s.
   multiplier schedule of a whole update.
 - The gate-level test waits about 33,000 cycles for the first valley at the
   reset PERIOD, so it is slow (about 24 minutes).
+- The layout has not reached signoff: detailed routing, signoff timing at
+  WC and BC and the router's DRC count are still open, so the block is not
+  released.
