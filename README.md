@@ -681,8 +681,12 @@ was stopped once at detailed routing and resumed there with more cores. After
 clock tree synthesis it held 49,862 cells at 45.8 % utilization, with 639 hold
 buffers and no setup violation. After global routing there was no overflow,
 the setup slack was +467 ps and the hold slack +24.7 ps at the flow's own
-check. Detailed routing had not finished when these figures were written,
-so the signoff figures are still open.
+check. Detailed routing ended with no violation in its last iteration and the
+flow ran to its final report, but the build folder was then deleted by a
+second call of the layout script, which starts from an empty folder, before
+the signoff timing and the summary were read. The signoff figures at WC and
+BC and the final DRC count are therefore not known, and the layout has to be
+run again.
 
 ### Known Issues
 
@@ -708,6 +712,7 @@ so the signoff figures are still open.
   multiplier schedule of a whole update.
 - The gate-level test waits about 33,000 cycles for the first valley at the
   reset PERIOD, so it is slow (about 24 minutes).
-- The layout has not reached signoff: detailed routing, signoff timing at
-  WC and BC and the router's DRC count are still open, so the block is not
-  released.
+- The layout has no signoff figures: its one run reached the end of the flow,
+  but its results were lost before the signoff timing at WC and BC and the
+  final DRC count were read (see Layout). The block is not released until a
+  layout run passes.
