@@ -137,7 +137,9 @@ the same two cores.
 The foc column was measured later, in a clean clone with an empty HOME on two
 cores (taskset, JOBS = 2) while two layout runs used other cores, by one make
 call per target. The block's share is 899 s, about 15 minutes, so CI on two
-cores now takes about 71 minutes in all.
+cores now takes about 71 minutes in all. .ci/run with all three blocks passed
+in a clean clone with an empty HOME in 2,611 s on eight cores, while a layout
+run used five of them.
 
 ## Measured Results
 
