@@ -1981,6 +1981,9 @@ runs with the new values. The changes made at an update point are:
 * at a valley, the carrier's PERIOD and DOUBLE are replaced, by those of the
   loaded set while RUNNING, and by the PERIOD register and CTRL.DOUBLE while
   STOPPED or TRIPPED (a RUNNING valley that loads no set keeps them);
+* the carrier's trigger delay is replaced by that of the loaded set at every
+  update point that loads one, and by the TRIG_DELAY register at a valley
+  while STOPPED or TRIPPED;
 * the effective mode (STATUS.MODE) is taken from CTRL.MODE;
 * a RUNNING block with CTRL.ENABLE = 0 becomes STOPPED, and at a valley a
   STOPPED block with CTRL.ENABLE = 1 becomes RUNNING.
@@ -1990,12 +1993,17 @@ Protection), and a successful clear makes it STOPPED in the cycle after the
 write. On a trip CTRL.ENABLE is cleared. The run state is shown on
 ``state_o`` and in STATUS.
 
-The ADC is triggered only while RUNNING. For an update point u,
-``adc_trig_o`` is high in cycle u + TRIG_DELAY + 1 if the block is RUNNING in
-cycle u + TRIG_DELAY. TRIG_DELAY is below PERIOD, so each update point has its
-own trigger. The check is made against the PERIOD register, and a raised
-PERIOD reaches the carrier only at a valley, so software raises TRIG_DELAY
-beyond the old PERIOD only once CMP_PERIOD shows the new one.
+The ADC is triggered only while RUNNING. With d the carrier's trigger delay
+in effect from an update point u, ``adc_trig_o`` is high in cycle u + d + 1 if
+the block is RUNNING in cycle u + d. The registers keep TRIG_DELAY below
+PERIOD, and an update copies both in one cycle, so the delay in effect is
+always below the carrier's PERIOD and every update point has exactly one
+trigger, in the half-period that it starts. A TRIG_DELAY written while RUNNING
+therefore takes effect at the update point that loads the first set computed
+after the write, together with any PERIOD and DOUBLE written before it. No
+write needs to wait for the carrier. The register checks alone fix the order
+of the writes: PERIOD first when both rise, and TRIG_DELAY first when both
+fall.
 
 FOC Carrier and Leg References
 ------------------------------
@@ -2094,7 +2102,7 @@ The update takes a copy of the registers it uses in cycle a + 2, so a write
 that completes in cycle a + 1 or earlier is used, and it uses the effective
 mode and the integrators of cycle a + 2. The copy covers the gains,
 references, MOD_LIMIT, ADVANCE, LD, LQ, PSI, the DUTY registers, MIN_PULSE,
-CTRL.DECOUPLE, PERIOD and CTRL.DOUBLE.
+CTRL.DECOUPLE, PERIOD, CTRL.DOUBLE and TRIG_DELAY.
 
 In the steps below ta, tb and tc are the trimmed currents, v is the DC-link
 sample, theta and omega the position inputs, and P and D the copied PERIOD and
@@ -2139,7 +2147,12 @@ and a 26-bit residual angle Z (2^26 per turn):
 4. The outputs are Sat24(R(X, 3)) and Sat24(R(Y, 3)).
 
 The vector grows by K. The input vectors of both passes are shorter than 4 pu,
-so no value overflows. The rotator takes one vector per cycle.
+so no value overflows. The rotator is iterative. It takes one vector at a
+time, applies the quarter turn and micro-rotation 0 as it takes the vector and
+one further micro-rotation per cycle, and returns the result 20 cycles after
+the vector. The next update cannot start before the current one has left the
+loop, so the two passes of an update never meet in it. Leaving RUNNING drops a
+vector in flight.
 
 Park pass
 ~~~~~~~~~
@@ -2231,7 +2244,7 @@ Park pass folded into g. Last, the minimum pulse is applied. A value C with
 value with 0 < P - C < MIN_PULSE becomes P if 2(P - C) < MIN_PULSE and
 P - MIN_PULSE otherwise. Because every half-period obeys this, a pulse that
 spans an update point is also either absent or at least MIN_PULSE long. The
-three values, P and D form the pending set.
+three values, P, D and the copied TRIG_DELAY form the pending set.
 
 Modes
 ~~~~~
@@ -2261,7 +2274,8 @@ STATUS.PENDING. At an update point u the pending set that is complete in cycle
 u - 1 becomes the active set, unless its PERIOD or DOUBLE differs from the
 carrier's and u is a peak, in which case it waits for the next valley. At a
 valley the carrier takes the PERIOD and DOUBLE of the set it loads, so compare
-values always run against the PERIOD they were computed for. A pending set is
+values always run against the PERIOD they were computed for. At every update
+point that loads a set, the carrier takes the set's trigger delay. A pending set is
 replaced by the next complete set if it has not been loaded.
 
 LATE is set at an update point u when an update is in flight in cycle u - 1,
@@ -2379,7 +2393,7 @@ Offset Register       Type Flags Fields and reset values
                                  TRIG_DELAY, reset 16650
 0x024  DEADTIME       RW   L S   [11:0] 1 to 4095, reset 100
 0x028  MIN_PULSE      RW   L S   [11:0] 0 to 4095, at most PERIOD / 2, reset 200
-0x02C  TRIG_DELAY     RW         [15:0] below PERIOD, reset 0 (see FOC Run States)
+0x02C  TRIG_DELAY     RW         [15:0] below PERIOD, reset 0 (FOC Run States and Update Points)
 0x030  SAMPLE_TIMEOUT RW   L S   [15:0] 1 to 65535, reset 1000
 0x034  TRIP_FILTER    RW   L S   [11:0] 1 to 4095, reset 4
 0x040  OFFSET_A       RW         [15:0] signed, ADC LSB, reset 0
@@ -2439,6 +2453,8 @@ Sample set with no conversion pending         Dropped as STRAY, checked while RU
 Pending set completed in the cycle of an      Waits for the next update point, LATE
 update point
 PERIOD written in the cycle of a valley       Takes effect at the following valley
+PERIOD and TRIG_DELAY written while RUNNING   Both take effect at the update point that loads the
+                                              first set computed after the later write
 Trip cause in the cycle of a TRIP_CLEAR       Trip wins, the clear is refused with PSLVERR
 Trip cause in the cycle of an ENABLE write    Trip wins, ENABLE stays clear
 trip_ni low during a dead time or an active   All gates off at once, HARDWARE latched, safe state OFF
@@ -2513,8 +2529,16 @@ The design departs from the reviewed plan in the points below.
   the safe state held, so no conversion is started.
 * A leg asks for OFF after the block enters RUNNING until the first set is
   loaded, so the gates never run on a compare set of an earlier run.
-* DEADTIME is at least 1 and TRIG_DELAY below PERIOD, so that every hand-over
-  has a dead time and every update point its own trigger.
+* DEADTIME is at least 1, so that every hand-over has a dead time.
+* The rotator is iterative, with one micro-rotation per cycle. The plan first
+  asked for a pipeline that takes one vector per cycle, but an update sends
+  only two vectors, the second after the PI and the limit, so the 20 stages
+  stood idle almost all the time and held a third of the block's cells. The
+  iterative rotator gives the same results in the same cycles.
+* The trigger delay travels with the pending set, as PERIOD and DOUBLE do. A
+  delay taken from the register at once could lie beyond the carrier's PERIOD
+  while a raised PERIOD waits for its set, and that update point would get no
+  trigger.
 * The release of the gate cut waits for a reset synchronizer of its own
   (FOC Protection), so a glitch that the trip_ni synchronizer never sees
   cannot meet the recovery time of the cut flop.

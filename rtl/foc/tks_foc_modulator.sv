@@ -413,6 +413,7 @@ module tks_foc_modulator
     pending_d.cmp_c         = limited;
     pending_d.period        = job_q.period;
     pending_d.double_update = job_q.double_update;
+    pending_d.trig_delay    = job_q.trig_delay;
   end
 
   always_ff @(posedge clk_i) begin

@@ -188,6 +188,7 @@ package tks_foc_pkg;
     logic [PeriodW-1:0] cmp_c;
     logic [PeriodW-1:0] period;
     logic               double_update;
+    logic [PeriodW-1:0] trig_delay;
   } cmp_set_t;
 
   // Modulator job, given at the start of an update
@@ -195,6 +196,7 @@ package tks_foc_pkg;
     logic [AdcWMax-1:0] vdc;
     logic [PeriodW-1:0] period;
     logic               double_update;
+    logic [PeriodW-1:0] trig_delay;
     logic               duty_mode;
     logic [PeriodW-1:0] duty_a;
     logic [PeriodW-1:0] duty_b;

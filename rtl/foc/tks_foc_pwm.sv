@@ -43,6 +43,8 @@ module tks_foc_pwm
   logic [PERIOD_W-1:0] period_d;
   logic                double_q;
   logic                double_d;
+  logic [PERIOD_W-1:0] trig_delay_q;
+  logic [PERIOD_W-1:0] trig_delay_d;
 
   logic                valley_next;
   logic                peak_next;
@@ -128,15 +130,20 @@ module tks_foc_pwm
     end
   end
 
-  // Carrier PERIOD and DOUBLE, replaced at a valley only
+  // Carrier PERIOD and DOUBLE, replaced at a valley only. The trigger delay
+  // travels with them, and with every set loaded at a peak, so that the delay
+  // in effect always lies below the PERIOD in effect.
   always_comb begin
-    period_d = period_q;
-    double_d = double_q;
-    if (valley_next) begin
-      if (!running) begin
-        period_d = cfg_i.period[PERIOD_W-1:0];
-        double_d = cfg_i.double_update;
-      end else if (take) begin
+    period_d     = period_q;
+    double_d     = double_q;
+    trig_delay_d = trig_delay_q;
+    if (valley_next && !running) begin
+      period_d     = cfg_i.period[PERIOD_W-1:0];
+      double_d     = cfg_i.double_update;
+      trig_delay_d = cfg_i.trig_delay[PERIOD_W-1:0];
+    end else if (take) begin
+      trig_delay_d = pending_i.trig_delay[PERIOD_W-1:0];
+      if (valley_next) begin
         period_d = pending_i.period[PERIOD_W-1:0];
         double_d = pending_i.double_update;
       end
@@ -166,10 +173,9 @@ module tks_foc_pwm
     end
   end
 
-  // TRIG_DELAY cycles after a valley, or after a peak while DOUBLE is in effect
-  assign trig_point = down_q ? double_q && (PeriodW'(count_q) == PeriodW'(period_q) -
-                                            cfg_i.trig_delay)
-                             : PeriodW'(count_q) == cfg_i.trig_delay;
+  // Delay cycles after a valley, or after a peak while DOUBLE is in effect
+  assign trig_point = down_q ? double_q && (count_q == period_q - trig_delay_q)
+                             : count_q == trig_delay_q;
 
   // ==========================================================================
   // Registers
@@ -181,6 +187,7 @@ module tks_foc_pwm
       down_q         <= 1'b0;
       period_q       <= PeriodReset[PERIOD_W-1:0];
       double_q       <= 1'b0;
+      trig_delay_q   <= TrigDelayReset[PERIOD_W-1:0];
       state_q        <= StateStopped;
       mode_q         <= ModeCurrent;
       active_valid_q <= 1'b0;
@@ -193,6 +200,7 @@ module tks_foc_pwm
       down_q         <= down_d;
       period_q       <= period_d;
       double_q       <= double_d;
+      trig_delay_q   <= trig_delay_d;
       state_q        <= state_d;
       mode_q         <= mode_d;
       active_valid_q <= active_valid_d;
@@ -235,6 +243,7 @@ module tks_foc_pwm
 
   `TKS_ASSERT(a_take_at_update, clk_i, rst_ni, take_o |-> update_next && pending_valid_i)
   `TKS_ASSERT(a_count_in_period, clk_i, rst_ni, period_q == '0 || count_q <= period_q)
+  `TKS_ASSERT(a_trig_in_period, clk_i, rst_ni, trig_delay_q < period_q)
   `TKS_ASSERT(a_period_at_valley, clk_i, rst_ni, !$stable({period_q, double_q})
                                                  |-> count_q == '0 && !down_q)
   `TKS_ASSERT(a_active_on_take, clk_i, rst_ni, active_valid_q && !$stable

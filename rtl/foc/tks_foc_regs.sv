@@ -623,7 +623,7 @@ module tks_foc_regs
 
   logic unused_inputs;
 
-  assign unused_inputs = ^pprot_i;
+  assign unused_inputs = ^{pprot_i, active_i.trig_delay};
 
   // ==========================================================================
   // Assertions
