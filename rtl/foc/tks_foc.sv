@@ -70,6 +70,7 @@ module tks_foc
   logic                        loop_busy;
   logic                        update_busy;
 
+  logic                        rot_ready;
   logic                        rot_in_valid;
   logic signed [    DataW-1:0] rot_in_x;
   logic signed [    DataW-1:0] rot_in_y;
@@ -160,6 +161,7 @@ module tks_foc
       .rot_x_o        (rot_in_x),
       .rot_y_o        (rot_in_y),
       .rot_angle_o    (rot_in_angle),
+      .rot_ready_i    (rot_ready),
       .rot_valid_i    (rot_out_valid),
       .rot_x_i        (rot_out_x),
       .rot_y_i        (rot_out_y),
@@ -177,6 +179,8 @@ module tks_foc
   tks_foc_rotate u_rotate (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
+      .flush_i(!running),
+      .ready_o(rot_ready),
       .valid_i(rot_in_valid),
       .x_i    (rot_in_x),
       .y_i    (rot_in_y),

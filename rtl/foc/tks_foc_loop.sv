@@ -22,6 +22,7 @@ module tks_foc_loop
     output logic signed [    DataW-1:0] rot_x_o,
     output logic signed [    DataW-1:0] rot_y_o,
     output logic        [AdvAngleW-1:0] rot_angle_o,
+    input  logic                        rot_ready_i,
     input  logic                        rot_valid_i,
     input  logic signed [    DataW-1:0] rot_x_i,
     input  logic signed [    DataW-1:0] rot_y_i,
@@ -65,7 +66,6 @@ module tks_foc_loop
   localparam int unsigned IntegShift = IntegFracW - DataFracW;
   localparam int unsigned SumW = DataW + 4;
   localparam int unsigned StepW = 4;
-  localparam int unsigned InflightW = 2;
   localparam int unsigned ModLeadMin = 24;
   localparam int unsigned AgeW = 5;
   localparam logic [StepW-1:0] MulSteps = StepW'(MulLatency);
@@ -362,6 +362,7 @@ module tks_foc_loop
       job_q.vdc <= AdcWMax'(token_i.vdc[ADC_W-1:0]);
       job_q.period <= cfg_i.period;
       job_q.double_update <= cfg_i.double_update;
+      job_q.trig_delay <= cfg_i.trig_delay;
       job_q.duty_mode <= mode_i == ModeDuty;
       job_q.duty_a <= cfg_i.duty_a;
       job_q.duty_b <= cfg_i.duty_b;
@@ -778,29 +779,9 @@ module tks_foc_loop
   assign rot_y_o     = rot_y_q;
   assign rot_angle_o = rot_angle_q;
 
-  // Vectors of an abandoned update may still be in the rotator. They are
-  // counted as stale and dropped on return, because a new update can start
-  // within one rotator latency after a trip is cleared.
-  logic [InflightW-1:0] inflight_q;
-  logic [InflightW-1:0] inflight_d;
-  logic [InflightW-1:0] stale_q;
-
-  assign inflight_d = inflight_q + InflightW'(rot_valid_o) - InflightW'(rot_valid_i);
-  assign rot_take   = rot_valid_i && stale_q == '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inflight_q <= '0;
-      stale_q    <= '0;
-    end else begin
-      inflight_q <= inflight_d;
-      if (abandon) begin
-        stale_q <= inflight_d;
-      end else if (rot_valid_i && stale_q != '0) begin
-        stale_q <= stale_q - 1'b1;
-      end
-    end
-  end
+  // The rotator drops its vector in flight whenever the block leaves RUNNING,
+  // so every result that returns belongs to the update in flight
+  assign rot_take    = rot_valid_i;
 
   // ==========================================================================
   // Modulator requests
@@ -869,7 +850,7 @@ module tks_foc_loop
 
   assign unused_inputs = ^{cfg_i.enable, cfg_i.mode, cfg_i.three_phase, cfg_i.safe_state,
                            cfg_i.irq_trip_en, cfg_i.irq_event_en, cfg_i.deadtime,
-                           cfg_i.trig_delay, cfg_i.sample_timeout, cfg_i.trip_filter,
+                           cfg_i.sample_timeout, cfg_i.trip_filter,
                            cfg_i.offset_a, cfg_i.offset_b, cfg_i.offset_c, cfg_i.oc_limit,
                            cfg_i.sum_limit, cfg_i.vdc_min, cfg_i.vdc_max, token_i.vdc};
 
@@ -890,7 +871,7 @@ module tks_foc_loop
   end
 
   `TKS_ASSERT(a_token_when_idle, clk_i, rst_ni, !(token_valid_i && state_q != StIdle))
-  `TKS_ASSERT(a_passes_apart, clk_i, rst_ni, !(rot_valid_o && inflight_q != stale_q))
+  `TKS_ASSERT(a_passes_apart, clk_i, rst_ni, !(rot_valid_o && !rot_ready_i))
   `TKS_ASSERT(a_rot_expected, clk_i, rst_ni,
               !(rot_take && state_q != StFront && state_q != StInverse))
   `TKS_ASSERT(a_park_once, clk_i, rst_ni, !(rot_take && state_q == StFront && park_done_q))

@@ -9,6 +9,8 @@ module tks_foc_rotate
 (
     input  logic                        clk_i,
     input  logic                        rst_ni,
+    input  logic                        flush_i,
+    output logic                        ready_o,
     input  logic                        valid_i,
     input  logic signed [    DataW-1:0] x_i,
     input  logic signed [    DataW-1:0] y_i,
@@ -62,12 +64,15 @@ module tks_foc_rotate
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
+    end else if (flush_i) begin
+      valid_q <= '0;
     end else begin
       valid_q <= {valid_q[Latency-2:0], valid_i};
     end
   end
 
   assign valid_o = valid_q[Latency-1];
+  assign ready_o = 1'b1;
 
   // ==========================================================================
   // Stage 1: quarter turn and micro-rotation 0

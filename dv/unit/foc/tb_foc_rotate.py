@@ -73,6 +73,7 @@ def stimulus(count, seed):
 
 async def reset(dut):
     dut.rst_ni.value = 0
+    dut.flush_i.value = 0
     dut.valid_i.value = 0
     dut.x_i.value = 0
     dut.y_i.value = 0
