@@ -15,9 +15,17 @@ cores=${NUM_CORES:-4}
 cd "$root"
 source scripts/block.sh
 
+failure=""
 fail() {
+  failure=$*
   echo "pnr: $*" >&2
   exit 1
+}
+
+# Table of every run, with the problems found
+report() {
+  python3 -u "$root/scripts/flow_report.py" --block "$block" --pnr "$build" \
+    --runs "${units[@]}" top 2>&1
 }
 
 # -----------------------------------------------------------------------------
@@ -45,24 +53,22 @@ config_top=$root/syn/$block/config.mk
 # variable and the trip exceptions, and signoff must still find the path at
 # both corners.
 sdc_keeps=()
-port_paths=0
+port_paths=""
 if [[ $block == foc ]]; then
   sdc_keeps=("set sta_preset_clear_arcs_enabled 1" "set_max_delay:-from [get_ports {trip_ni}]"
              "set_false_path:-from [get_ports {trip_ni}]")
-  port_paths=1
+  port_paths=$root/scripts/port_paths.tcl
 fi
 
 # -----------------------------------------------------------------------------
 # Checks
 # -----------------------------------------------------------------------------
 
-for tool in make yosys openroad klayout python3; do
+for tool in make yosys openroad klayout python3 flock; do
   command -v "$tool" > /dev/null || fail "$tool not found"
 done
 [[ -f $FLOW_HOME/Makefile ]] || fail "no OpenROAD flow at $FLOW_HOME"
 
-# With no arguments everything is laid out again from an empty build folder.
-# Named runs (units or top) are redone alone and keep the other results.
 runs=("$@")
 for run in "${runs[@]}"; do
   [[ $run == top || " ${units[*]} " == *" $run "* ]] || fail "no run $run in the $block layout"
@@ -70,9 +76,52 @@ done
 case "$build/" in
   "$root"/*) fail "build folder $build lies inside the repository" ;;
 esac
+
+# -----------------------------------------------------------------------------
+# Lock
+# -----------------------------------------------------------------------------
+
+# The lock file sits beside the build folder, because a full run moves the
+# folder aside. The flow's processes inherit the descriptor, so the lock is
+# held until the last of them ends, even when the script itself was killed.
+lock=$build.lock
+mkdir -p "$(dirname "$build")"
+exec {lock_fd}>> "$lock"
+if ! flock -n "$lock_fd"; then
+  owner=$(cat "$lock" 2> /dev/null || true)
+  fail "a $block layout (process ${owner:-unknown} or its flow jobs) is running in $build," \
+    "try again when it has ended"
+fi
+echo "$$" > "$lock"
+
+# -----------------------------------------------------------------------------
+# Build folder
+# -----------------------------------------------------------------------------
+
+# With no arguments everything is laid out again in an empty build folder,
+# and the earlier run is kept whole in BUILD.previous. An older copy there is
+# replaced only if it carries its summary, so that no run is lost unread.
+# Named runs (units or top) are redone alone and keep the other results. The
+# summary of the call before them is kept as summary.previous.txt, and is
+# written there first if that call was killed before it could write its own.
+previous=$build.previous
 if ((${#runs[@]} == 0)); then
   runs=("${units[@]}" top)
-  rm -rf "$build"
+  rmdir "$build" 2> /dev/null || true
+  if [[ -e $build ]]; then
+    if [[ -e $previous ]]; then
+      [[ -f $previous/summary.txt ]] ||
+        fail "$previous holds a run without a summary, read it and remove it before a full run"
+      rm -rf "$previous"
+    fi
+    mv "$build" "$previous"
+    echo "pnr: earlier run kept in $previous"
+  fi
+elif [[ -f $build/summary.txt ]]; then
+  mv "$build/summary.txt" "$build/summary.previous.txt"
+elif [[ -n $(ls -A "$build" 2> /dev/null) ]]; then
+  report > "$build/summary.previous.txt" || true
+  echo "pnr: the last call in $build left no summary, summary.previous.txt written"
 fi
 mkdir -p "$build"
 
@@ -159,29 +208,11 @@ foreach clock [all_clocks] {
 }
 
 # Port-to-port pairs per check and corner, worst slack of each
-if {$::env(TKS_PORT_PATHS)} {
-  foreach corner {WC BC} {
+if {$::env(TKS_PORT_PATHS) ne ""} {
+  set tks_port_path_corners {WC BC}
+  source $::env(TKS_PORT_PATHS)
+  foreach corner $tks_port_path_corners {
     foreach {check delay} {setup max hold min} {
-      set pairs [dict create]
-      foreach input [all_inputs -no_clocks] {
-        set ends [find_timing_paths -path_delay $delay -scenes $corner -from $input \
-                    -to [all_outputs] -group_path_count 1000 -endpoint_path_count 1 \
-                    -unique_paths_to_endpoint]
-        foreach path_end $ends {
-          set from [regsub {\[\d+\]$} [get_full_name $input] ""]
-          set to [regsub {\[\d+\]$} [get_full_name [get_property $path_end endpoint]] ""]
-          set slack [get_property $path_end slack]
-          if {![dict exists $pairs $from $to] || [dict get $pairs $from $to] > $slack} {
-            dict set pairs $from $to $slack
-          }
-        }
-      }
-      dict for {from ends} $pairs {
-        dict for {to slack} $ends {
-          utl::metric_float \
-            "tks__port_path__${check}__corner:${corner}__from:${from}__to:$to" $slack
-        }
-      }
       report_checks -path_delay $delay -scenes $corner -from [all_inputs -no_clocks] \
         -to [all_outputs] -group_path_count 20 -endpoint_path_count 1 -digits 1 \
         > $::env(REPORTS_DIR)/tks_port_${check}_$corner.rpt
@@ -209,11 +240,35 @@ clean_run() {
 }
 
 # -----------------------------------------------------------------------------
+# Summary
+# -----------------------------------------------------------------------------
+
+# Every call that reaches the runs leaves summary.txt, also when it fails or
+# is stopped. The file is written before it is shown, so that it is complete
+# even when the terminal or the pipe has gone.
+finished=0
+summarize() {
+  local status=$? outcome
+  set +e
+  trap - EXIT
+  {
+    echo "pnr: wall time $(($(date +%s) - started)) s"
+    ((finished)) || echo "pnr: stopped before the end of the runs${failure:+, $failure}"
+    report
+  } > "$build/summary.txt"
+  outcome=$?
+  cat "$build/summary.txt"
+  ((finished)) || exit $((status ? status : 1))
+  exit "$outcome"
+}
+
+# -----------------------------------------------------------------------------
 # Runs
 # -----------------------------------------------------------------------------
 
 cd "$build"
 started=$(date +%s)
+trap summarize EXIT
 for run in "${runs[@]}"; do
   start=$(date +%s)
   rm -f "$build/$run.json" "$build/$run.wall.json"
@@ -287,11 +342,4 @@ for run in "${runs[@]}"; do
   echo "{\"seconds\": $seconds}" > "$build/$run.wall.json"
   echo "pnr: $run took $seconds s"
 done
-
-# -----------------------------------------------------------------------------
-# Summary
-# -----------------------------------------------------------------------------
-
-echo "pnr: wall time $(($(date +%s) - started)) s"
-python3 "$root/scripts/flow_report.py" --block "$block" --pnr "$build" --runs "${units[@]}" top |
-  tee "$build/summary.txt"
+finished=1
