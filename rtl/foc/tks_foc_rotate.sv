@@ -1,5 +1,5 @@
 // ============================================================================
-// tks_foc_rotate.sv : pipelined CORDIC vector rotator
+// tks_foc_rotate.sv : iterative CORDIC vector rotator
 // ============================================================================
 
 `include "tks_assert.svh"
@@ -24,9 +24,11 @@ module tks_foc_rotate
   // Dimensions
   // ==========================================================================
 
-  // Stage 1 holds the quarter turn and micro-rotation 0, stage i + 1 holds
-  // micro-rotation i, and the last stage also rounds and saturates.
-  localparam int unsigned Latency = RotIterations;
+  // Micro-rotation 0 runs in the cycle that takes the vector and
+  // micro-rotation i in the i-th cycle after it, so valid_o follows valid_i
+  // by RotIterations cycles.
+  localparam int unsigned LastStep = RotIterations - 1;
+  localparam int unsigned StepW = $clog2(RotIterations);
 
   localparam int unsigned QuarterW = AdvAngleW - 2;
   localparam int unsigned SumW = RotXyW - RotXyShift;
@@ -37,7 +39,8 @@ module tks_foc_rotate
 
   // Bound of the residual angle before micro-rotation i. The angle starts
   // inside a quarter turn and each step leaves at most the larger of the
-  // remainder and the step, so the later stages carry fewer angle bits.
+  // remainder and the step. The bound never grows, so the angle register
+  // takes the width needed before micro-rotation 1.
   function automatic longint residual_bound(int unsigned index);
     longint bound;
     bound = (longint'(1) << (QuarterW + RotAngleShift)) - 1;
@@ -52,30 +55,75 @@ module tks_foc_rotate
     return $clog2(residual_bound(index) + 1) + 1;
   endfunction
 
-  `TKS_STATIC_ASSERT(g_angle_fits, residual_width(1) <= RotAngleW,
-                     "residual angle exceeds its format")
+  localparam int unsigned ResidualW = residual_width(1);
+
+  `TKS_STATIC_ASSERT(g_angle_fits, ResidualW <= RotAngleW, "residual angle exceeds its format")
 
   // ==========================================================================
-  // Valid pipeline
+  // Micro-rotation angles
   // ==========================================================================
 
-  logic [Latency-1:0] valid_q;
+  typedef logic [RotIterations-1:0][ResidualW-1:0] atan_table_t;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-    end else if (flush_i) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[Latency-2:0], valid_i};
+  function automatic atan_table_t atan_table();
+    atan_table_t angles;
+    for (int unsigned k = 0; k < RotIterations; k++) begin
+      angles[k] = ResidualW'(rot_atan(k));
+    end
+    return angles;
+  endfunction
+
+  localparam atan_table_t AtanTable = atan_table();
+
+  // ==========================================================================
+  // Control
+  // ==========================================================================
+
+  logic             busy_q;
+  logic             busy_d;
+  logic [StepW-1:0] step_q;
+  logic [StepW-1:0] step_d;
+  logic             last_step;
+  logic             finish;
+
+  assign last_step = step_q == StepW'(LastStep);
+  assign finish    = busy_q && last_step;
+
+  // The last micro-rotation writes only the output registers, so a new
+  // vector can be taken in that cycle.
+  assign ready_o   = !busy_q || last_step;
+
+  always_comb begin
+    busy_d = busy_q;
+    step_d = step_q;
+    if (flush_i) begin
+      busy_d = 1'b0;
+      step_d = '0;
+    end else if (valid_i) begin
+      busy_d = 1'b1;
+      step_d = StepW'(1);
+    end else if (finish) begin
+      busy_d = 1'b0;
+      step_d = '0;
+    end else if (busy_q) begin
+      step_d = step_q + StepW'(1);
     end
   end
 
-  assign valid_o = valid_q[Latency-1];
-  assign ready_o = 1'b1;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q  <= 1'b0;
+      step_q  <= '0;
+      valid_o <= 1'b0;
+    end else begin
+      busy_q  <= busy_d;
+      step_q  <= step_d;
+      valid_o <= finish && !flush_i;
+    end
+  end
 
   // ==========================================================================
-  // Stage 1: quarter turn and micro-rotation 0
+  // Quarter turn and micro-rotation 0
   // ==========================================================================
 
   // The residual angle starts within a quarter turn, so micro-rotation 0
@@ -90,10 +138,7 @@ module tks_foc_rotate
   logic signed [     SumW-1:0] first_x;
   logic signed [     SumW-1:0] first_y;
   logic signed [RotAngleW-1:0] start_angle;
-
-  logic signed [   RotXyW-1:0] x_q         [1:Latency-1];
-  logic signed [   RotXyW-1:0] y_q         [1:Latency-1];
-  logic signed [RotAngleW-1:0] angle_q     [1:Latency-1];
+  logic signed [ResidualW-1:0] first_angle;
 
   assign sum   = SumW'(x_i) + SumW'(y_i);
   assign diff  = SumW'(x_i) - SumW'(y_i);
@@ -122,65 +167,73 @@ module tks_foc_rotate
   end
 
   assign start_angle = {2'b00, angle_i[QuarterW-1:0], RotAngleShift'(0)};
+  assign first_angle = ResidualW'(start_angle - RotAngleW'(rot_atan(0)));
+
+  // ==========================================================================
+  // Micro-rotations 1 to 19
+  // ==========================================================================
+
+  logic signed [   RotXyW-1:0] x_q;
+  logic signed [   RotXyW-1:0] y_q;
+  logic signed [ResidualW-1:0] angle_q;
+
+  logic                        counter;
+  logic signed [   RoundW-1:0] x_wide;
+  logic signed [   RoundW-1:0] y_wide;
+  logic signed [   RotXyW-1:0] x_shift;
+  logic signed [   RotXyW-1:0] y_shift;
+  logic                        x_round_bit;
+  logic                        y_round_bit;
+  logic signed [   RotXyW-1:0] x_next;
+  logic signed [   RotXyW-1:0] y_next;
+  logic signed [ResidualW-1:0] atan;
+  logic signed [ResidualW-1:0] angle_next;
+
+  assign counter = !angle_q[ResidualW-1];
+
+  // R(v, i) = (v >>> i) + v[i-1]. Shifting v with one zero bit appended by i
+  // leaves v >>> i above the rounding bit, so one shifter gives both. The
+  // rounding bit enters the adder as its carry-in: a subtraction inverts the
+  // shifted operand and takes the inverted bit as carry.
+  assign x_wide = $signed({x_q, 1'b0}) >>> step_q;
+  assign y_wide = $signed({y_q, 1'b0}) >>> step_q;
+  assign x_shift = x_wide[RoundW-1:1];
+  assign y_shift = y_wide[RoundW-1:1];
+  assign x_round_bit = x_wide[0];
+  assign y_round_bit = y_wide[0];
+
+  assign x_next = x_q + (y_shift ^ {RotXyW{counter}}) + RotXyW'(y_round_bit ^ counter);
+  assign y_next = y_q + (x_shift ^ {RotXyW{!counter}}) + RotXyW'(x_round_bit ^ !counter);
+
+  assign atan = AtanTable[step_q];
+  assign angle_next = counter ? angle_q - atan : angle_q + atan;
 
   always_ff @(posedge clk_i) begin
-    x_q[1]     <= {first_x, RotXyShift'(0)};
-    y_q[1]     <= {first_y, RotXyShift'(0)};
-    angle_q[1] <= start_angle - RotAngleW'(rot_atan(0));
+    if (valid_i) begin
+      x_q     <= {first_x, RotXyShift'(0)};
+      y_q     <= {first_y, RotXyShift'(0)};
+      angle_q <= first_angle;
+    end else if (busy_q) begin
+      x_q     <= x_next;
+      y_q     <= y_next;
+      angle_q <= angle_next;
+    end
   end
 
   // ==========================================================================
-  // One micro-rotation per further stage
+  // Rounding and saturation
   // ==========================================================================
 
-  // R(v, i) = (v >>> i) + v[i-1]. The rounding bit enters the adder as its
-  // carry-in: a subtraction inverts the shifted operand and takes the
-  // inverted bit as carry, so each update stays one adder.
-  for (genvar i = 1; i < RotIterations; i++) begin : g_step
-    localparam int unsigned ResidualW = residual_width(i);
-    localparam logic signed [ResidualW-1:0] Atan = ResidualW'(rot_atan(i));
+  logic signed [RoundW-1:0] x_round;
+  logic signed [RoundW-1:0] y_round;
 
-    logic signed [ResidualW-1:0] angle;
-    logic                        counter;
-    logic signed [   RotXyW-1:0] x_shift;
-    logic signed [   RotXyW-1:0] y_shift;
-    logic signed [   RotXyW-1:0] x_next;
-    logic signed [   RotXyW-1:0] y_next;
+  assign x_round = (RoundW'(x_next) + RoundW'(1 << (OutShift - 1))) >>> OutShift;
+  assign y_round = (RoundW'(y_next) + RoundW'(1 << (OutShift - 1))) >>> OutShift;
 
-    // The upper angle bits only repeat the sign and merge in synthesis
-    assign angle   = ResidualW'(angle_q[i]);
-
-    assign counter = !angle[ResidualW-1];
-    assign x_shift = x_q[i] >>> i;
-    assign y_shift = y_q[i] >>> i;
-
-    assign x_next  = x_q[i] + (y_shift ^ {RotXyW{counter}}) + RotXyW'(y_q[i][i-1] ^ counter);
-    assign y_next  = y_q[i] + (x_shift ^ {RotXyW{!counter}}) + RotXyW'(x_q[i][i-1] ^ !counter);
-
-    // Vector out, rounded and saturated after the last step
-    if (i < RotIterations - 1) begin : g_vector
-      localparam int unsigned NextAngleW = residual_width(i + 1);
-
-      logic signed [NextAngleW-1:0] angle_next;
-
-      assign angle_next = NextAngleW'(counter ? angle - Atan : angle + Atan);
-
-      always_ff @(posedge clk_i) begin
-        x_q[i+1]     <= x_next;
-        y_q[i+1]     <= y_next;
-        angle_q[i+1] <= RotAngleW'(angle_next);
-      end
-    end else begin : g_output
-      logic signed [RoundW-1:0] x_round;
-      logic signed [RoundW-1:0] y_round;
-
-      assign x_round = (RoundW'(x_next) + RoundW'(1 << (OutShift - 1))) >>> OutShift;
-      assign y_round = (RoundW'(y_next) + RoundW'(1 << (OutShift - 1))) >>> OutShift;
-
-      always_ff @(posedge clk_i) begin
-        x_o <= saturate(x_round);
-        y_o <= saturate(y_round);
-      end
+  always_ff @(posedge clk_i) begin
+    if (finish) begin
+      x_o <= saturate(x_round);
+      y_o <= saturate(y_round);
     end
   end
 
@@ -200,6 +253,13 @@ module tks_foc_rotate
   `TKS_ASSERT(
       a_input_range, clk_i, rst_ni,
       valid_i |-> longint'(x_i) * longint'(x_i) + longint'(y_i) * longint'(y_i) < LengthLimit)
+  `TKS_ASSERT(a_take_ready, clk_i, rst_ni, valid_i |-> ready_o)
+  `TKS_ASSERT(a_take_flush_apart, clk_i, rst_ni, !(valid_i && flush_i))
+  `TKS_ASSERT(a_step_range, clk_i, rst_ni,
+              busy_q |-> step_q >= StepW'(1) && step_q <= StepW'(LastStep))
+  `TKS_ASSERT_KNOWN(a_ready_known, clk_i, rst_ni, ready_o)
   `TKS_ASSERT_KNOWN(a_valid_known, clk_i, rst_ni, valid_o)
+
+  `TKS_COVER(c_take_at_finish, clk_i, rst_ni, valid_i && finish)
 
 endmodule
