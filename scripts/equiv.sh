@@ -100,7 +100,8 @@ prove() {
       ;;
     *.sby)
       prepare "$id" "$work" yes
-      cp "$proof" "$folder"/mutant_"$id"_miter.sv "$work/"
+      # Every miter of the block goes along, because proofs can share one
+      cp "$proof" "$folder"/*_miter.sv "$work/"
       (cd "$work" && timeout --foreground "${EQUIV_TIMEOUT:-3600}" sby -f -d sby "$name") > "$work/run.log" 2>&1 || true
       result=$(awk '{print $1}' "$work/sby/status" 2> /dev/null || echo ERROR)
       ;;

@@ -25,32 +25,21 @@ module mutant_11_miter
     input logic                     pos_valid_i
 );
 
-  typedef struct packed {
-    logic    token_valid;
-    token_t  token;
-    logic    busy;
-    causes_t causes;
-    logic    stray;
-    logic    overrun;
-  } outputs_t;
-
-  outputs_t gold;
-  outputs_t gate;
-  logic     running;
-  logic     trig;
-
   // ==========================================================================
   // Run state
   // ==========================================================================
 
-  // The run state is shared, because the mutant differs only while it is STOPPED after a reset.
-  logic                   take;
-  logic                   active_valid;
-  cmp_set_t               active;
-  leg_req_e [NumLegs-1:0] leg_req;
-  logic                   late;
-  run_state_e             state;
-  mode_e                  mode;
+  // The run state is shared, because the mutant differs only while it is
+  // STOPPED after a reset.
+  logic                     take;
+  logic                     active_valid;
+  cmp_set_t                 active;
+  leg_req_e   [NumLegs-1:0] leg_req;
+  logic                     trig;
+  logic                     late;
+  run_state_e               state;
+  logic                     running;
+  mode_e                    mode;
 
   tks_foc_pwm u_pwm (
       .clk_i          (clk_i),
@@ -72,75 +61,26 @@ module mutant_11_miter
   );
 
   // ==========================================================================
-  // Gold and mutant
+  // Sample path
   // ==========================================================================
 
-  tks_foc_sense #(
+  sense_miter #(
       .ADC_W(ADC_W)
-  ) u_gold (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cfg_i        (cfg_i),
-      .running_i    (running),
-      .trig_i       (trig),
-      .loop_busy_i  (loop_busy_i),
-      .adc_valid_i  (adc_valid_i),
-      .adc_ia_i     (adc_ia_i),
-      .adc_ib_i     (adc_ib_i),
-      .adc_ic_i     (adc_ic_i),
-      .adc_vdc_i    (adc_vdc_i),
-      .pos_theta_i  (pos_theta_i),
-      .pos_omega_i  (pos_omega_i),
-      .pos_valid_i  (pos_valid_i),
-      .token_valid_o(gold.token_valid),
-      .token_o      (gold.token),
-      .busy_o       (gold.busy),
-      .causes_o     (gold.causes),
-      .stray_o      (gold.stray),
-      .overrun_o    (gold.overrun)
+  ) u_sense (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cfg_i      (cfg_i),
+      .running_i  (running),
+      .trig_i     (trig),
+      .loop_busy_i(loop_busy_i),
+      .adc_valid_i(adc_valid_i),
+      .adc_ia_i   (adc_ia_i),
+      .adc_ib_i   (adc_ib_i),
+      .adc_ic_i   (adc_ic_i),
+      .adc_vdc_i  (adc_vdc_i),
+      .pos_theta_i(pos_theta_i),
+      .pos_omega_i(pos_omega_i),
+      .pos_valid_i(pos_valid_i)
   );
-
-  tks_foc_sense_mutant #(
-      .ADC_W(ADC_W)
-  ) u_gate (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cfg_i        (cfg_i),
-      .running_i    (running),
-      .trig_i       (trig),
-      .loop_busy_i  (loop_busy_i),
-      .adc_valid_i  (adc_valid_i),
-      .adc_ia_i     (adc_ia_i),
-      .adc_ib_i     (adc_ib_i),
-      .adc_ic_i     (adc_ic_i),
-      .adc_vdc_i    (adc_vdc_i),
-      .pos_theta_i  (pos_theta_i),
-      .pos_omega_i  (pos_omega_i),
-      .pos_valid_i  (pos_valid_i),
-      .token_valid_o(gate.token_valid),
-      .token_o      (gate.token),
-      .busy_o       (gate.busy),
-      .causes_o     (gate.causes),
-      .stray_o      (gate.stray),
-      .overrun_o    (gate.overrun)
-  );
-
-  // ==========================================================================
-  // Reset and outputs
-  // ==========================================================================
-
-  // Reset is forced in the first cycle only and free afterwards
-  logic init_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    init_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (init_q) begin
-      assume (!rst_ni);
-    end
-    assert (gold == gate);
-  end
 
 endmodule

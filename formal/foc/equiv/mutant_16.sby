@@ -9,10 +9,10 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS -I gold -I gate \
+read_slang -D SYNTHESIS -D TRIP_MODULE=tks_foc_trip_mutant -I gold -I gate \
   gold/tks_foc_pkg.sv gold/tks_sync2.sv gold/tks_rst_sync.sv gold/tks_safe_and.sv gold/tks_foc_pwm.sv gold/tks_foc_trip.sv gold/tks_foc_deadband.sv gate/tks_foc_trip.sv \
-  mutant_16_miter.sv --top mutant_16_miter
-prep -top mutant_16_miter
+  gate_path_miter.sv --top gate_path_miter
+prep -top gate_path_miter
 
 [files]
 gold/tks_assert.svh       gold/rtl/common/tks_assert.svh
@@ -25,4 +25,4 @@ gold/tks_foc_pwm.sv       gold/rtl/foc/tks_foc_pwm.sv
 gold/tks_foc_trip.sv      gold/rtl/foc/tks_foc_trip.sv
 gold/tks_foc_deadband.sv  gold/rtl/foc/tks_foc_deadband.sv
 gate/tks_foc_trip.sv      gate/rtl/foc/tks_foc_trip.sv
-mutant_16_miter.sv        mutant_16_miter.sv
+gate_path_miter.sv        gate_path_miter.sv

@@ -10,9 +10,9 @@ abc pdr
 
 [script]
 read_slang -D SYNTHESIS -I gold -I gate \
-  gold/tks_foc_pkg.sv gold/tks_foc_sense.sv gate/tks_foc_sense.sv mutant_3_miter.sv \
-  --top mutant_3_miter
-prep -top mutant_3_miter
+  gold/tks_foc_pkg.sv gold/tks_foc_sense.sv gate/tks_foc_sense.sv sense_miter.sv \
+  --top sense_miter
+prep -top sense_miter
 
 [files]
 gold/tks_assert.svh    gold/rtl/common/tks_assert.svh
@@ -20,4 +20,4 @@ gate/tks_assert.svh    gate/rtl/common/tks_assert.svh
 gold/tks_foc_pkg.sv    gold/rtl/foc/tks_foc_pkg.sv
 gold/tks_foc_sense.sv  gold/rtl/foc/tks_foc_sense.sv
 gate/tks_foc_sense.sv  gate/rtl/foc/tks_foc_sense.sv
-mutant_3_miter.sv      mutant_3_miter.sv
+sense_miter.sv         sense_miter.sv

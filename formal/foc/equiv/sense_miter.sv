@@ -1,8 +1,8 @@
 // ============================================================================
-// mutant_3_miter.sv : sample path against its time-out reset mutant
+// sense_miter.sv : sample path against a sense mutant
 // ============================================================================
 
-module mutant_3_miter
+module sense_miter
   import tks_foc_pkg::*;
 #(
     parameter int unsigned ADC_W = 12
@@ -34,11 +34,6 @@ module mutant_3_miter
 
   outputs_t gold;
   outputs_t gate;
-  logic     running;
-  logic     trig;
-
-  assign running = running_i;
-  assign trig    = trig_i;
 
   // ==========================================================================
   // Gold and mutant
@@ -50,8 +45,8 @@ module mutant_3_miter
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .cfg_i        (cfg_i),
-      .running_i    (running),
-      .trig_i       (trig),
+      .running_i    (running_i),
+      .trig_i       (trig_i),
       .loop_busy_i  (loop_busy_i),
       .adc_valid_i  (adc_valid_i),
       .adc_ia_i     (adc_ia_i),
@@ -75,8 +70,8 @@ module mutant_3_miter
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .cfg_i        (cfg_i),
-      .running_i    (running),
-      .trig_i       (trig),
+      .running_i    (running_i),
+      .trig_i       (trig_i),
       .loop_busy_i  (loop_busy_i),
       .adc_valid_i  (adc_valid_i),
       .adc_ia_i     (adc_ia_i),

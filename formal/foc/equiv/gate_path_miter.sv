@@ -1,8 +1,17 @@
 // ============================================================================
-// mutant_17_miter.sv : gate path against the low gate reset mutant
+// gate_path_miter.sv : gate path against a trip or dead-band mutant
 // ============================================================================
 
-module mutant_17_miter
+// Modules of the mutant side
+// Each proof defines one of these as its renamed mutant copy.
+`ifndef TRIP_MODULE
+`define TRIP_MODULE tks_foc_trip
+`endif
+`ifndef DEADBAND_MODULE
+`define DEADBAND_MODULE tks_foc_deadband
+`endif
+
+module gate_path_miter
   import tks_foc_pkg::*;
 (
     input logic     clk_i,
@@ -18,15 +27,15 @@ module mutant_17_miter
 );
 
   typedef struct packed {
-    logic     [NumLegs-1:0] pwm_high;
-    logic     [NumLegs-1:0] pwm_low;
-    logic                   tripped;
-    causes_t                causes;
-    cause_e                 first;
-    logic                   safe;
-    leg_req_e               safe_req;
-    logic                   clear_ok;
-    logic                   trip_level;
+    logic [NumLegs-1:0] pwm_high;
+    logic [NumLegs-1:0] pwm_low;
+    logic               tripped;
+    causes_t            causes;
+    cause_e             first;
+    logic               safe;
+    leg_req_e           safe_req;
+    logic               clear_ok;
+    logic               trip_level;
   } outputs_t;
 
   outputs_t gold;
@@ -36,17 +45,19 @@ module mutant_17_miter
   // Leg references
   // ==========================================================================
 
-  // The carrier is shared and its trip input left free, because the mutant
-  // differs only in the first cycle after a reset, while every leg asks for OFF.
-  logic                   take;
-  logic                   active_valid;
-  cmp_set_t               active;
-  leg_req_e [NumLegs-1:0] leg_req;
-  logic                   trig;
-  logic                   late;
-  run_state_e             state;
-  logic                   running;
-  mode_e                  mode;
+  // The carrier is shared and its trip input left free, so every sequence of
+  // leg references that the carrier can make is covered. The low gate reset
+  // mutant differs only in the first cycle after a reset, while every leg
+  // asks for OFF.
+  logic                     take;
+  logic                     active_valid;
+  cmp_set_t                 active;
+  leg_req_e   [NumLegs-1:0] leg_req;
+  logic                     trig;
+  logic                     late;
+  run_state_e               state;
+  logic                     running;
+  mode_e                    mode;
 
   tks_foc_pwm u_pwm (
       .clk_i          (clk_i),
@@ -110,7 +121,7 @@ module mutant_17_miter
   );
 
   for (genvar leg = 0; leg < NumLegs; leg++) begin : g_gate_leg
-    tks_foc_deadband_mutant u_deadband (
+    `DEADBAND_MODULE u_deadband (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .deadtime_i (cfg_i.deadtime),
@@ -122,7 +133,7 @@ module mutant_17_miter
     );
   end
 
-  tks_foc_trip u_gate_trip (
+  `TRIP_MODULE u_gate_trip (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .trip_ni     (trip_ni),
