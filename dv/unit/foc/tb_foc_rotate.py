@@ -2,8 +2,10 @@
 # tb_foc_rotate.py : rotator unit testbench against the update model
 # =============================================================================
 
+import collections
 import math
 import os
+import random
 
 import cocotb
 import numpy as np
@@ -12,32 +14,41 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 from model.foc import update_model as model
 
-PERIOD_PS = 3000
-DATA_MASK = (1 << model.DATA_W) - 1
+PERIOD_PS   = 3000
+DATA_MASK   = (1 << model.DATA_W) - 1
+LATENCY     = 20
+IN_FLIGHT   = LATENCY - 1
+READY_LIMIT = 64
 
 VECTORS = int(os.environ.get("TKS_ROTATE_VECTORS", "20000"))
-SEED = int(os.environ.get("TKS_ROTATE_SEED", "1"))
+FLUSHES = int(os.environ.get("TKS_ROTATE_FLUSHES", "2000"))
+SEED    = int(os.environ.get("TKS_ROTATE_SEED", "1"))
 
-# Latency of the full stream, which the streams with gaps must keep
-measured = {}
+QUARTER = 1 << (model.ADV_ANGLE_W - 2)
 
 # -----------------------------------------------------------------------------
 # Stimulus
 # -----------------------------------------------------------------------------
 
 
-def edge_vectors():
-    """Axes, quadrant boundaries and the largest magnitudes below 4 pu."""
+def corner_vectors():
+    """Axes, diagonals and quarter-turn boundaries at the largest magnitudes below 4 pu."""
     unit = 1 << model.DATA_FRAC
-    largest = 4 * unit - 1
-    diagonal = math.isqrt((largest * largest) // 2) - 1
-    points = [(0, 0), (unit, 0), (0, unit), (-unit, 0), (0, -unit), (largest, 0), (0, largest),
-              (-largest, 0), (0, -largest), (diagonal, diagonal), (-diagonal, diagonal),
-              (-diagonal, -diagonal), (diagonal, -diagonal), (1, 0), (-1, -1)]
-    angles = [0, 1, (1 << 18) - 1, 1 << 18, (1 << 18) + 1, 1 << 19, 3 << 18, (1 << 20) - 1,
-              1 << 17, 3 << 17, 0x2AAAA]
+    limit = 4 * unit
+    largest = limit - 1
+    diagonal = math.isqrt((limit * limit - 1) // 2)
+    points = [(0, 0), (1, 0), (-1, -1), (unit, 0), (0, unit), (-unit, 0), (0, -unit),
+              (largest, 0), (0, largest), (-largest, 0), (0, -largest),
+              (diagonal, diagonal), (-diagonal, diagonal), (-diagonal, -diagonal),
+              (diagonal, -diagonal)]
+    angles = [0, 1, model.ADV_ANGLE_MASK - 1, model.ADV_ANGLE_MASK]
+    for turn in range(1, 4):
+        angles += [turn * QUARTER - 1, turn * QUARTER, turn * QUARTER + 1]
+    angles += [QUARTER - 1, QUARTER // 2, 3 * QUARTER // 2, 5 * QUARTER // 2, 7 * QUARTER // 2,
+               0x2AAAA]
     x, y, phi = [], [], []
     for vector in points:
+        assert vector[0] ** 2 + vector[1] ** 2 < limit * limit
         for angle in angles:
             x.append(vector[0])
             y.append(vector[1])
@@ -60,14 +71,14 @@ def random_vectors(count, rng):
 
 def stimulus(count, seed):
     rng = np.random.default_rng(seed)
-    edge_x, edge_y, edge_phi = edge_vectors()
-    x, y, phi = random_vectors(count - len(edge_x), rng)
-    return (np.concatenate([edge_x, x]), np.concatenate([edge_y, y]),
-            np.concatenate([edge_phi, phi]))
+    corner_x, corner_y, corner_phi = corner_vectors()
+    x, y, phi = random_vectors(count - len(corner_x), rng)
+    return (np.concatenate([corner_x, x]), np.concatenate([corner_y, y]),
+            np.concatenate([corner_phi, phi]))
 
 
 # -----------------------------------------------------------------------------
-# Driver and checker
+# Bench
 # -----------------------------------------------------------------------------
 
 
@@ -92,72 +103,148 @@ def read_signed(handle):
     return value.to_signed()
 
 
-async def stream(dut, x, y, phi, valid_chance, rng):
-    """Feed the vectors, one per cycle with valid_i at the given chance, and
-    check every output in order against the model's rotator."""
-    expected_x, expected_y = model.rotate(x, y, phi)
-    count = len(x)
-    sent_cycles = []
-    errors = []
-    latencies = set()
-    received = 0
-    cycle = 0
-    idle_limit = 200
+class Bench:
+    """Drives one cycle at a time and checks every cycle's outputs.
 
-    while received < count:
-        await FallingEdge(dut.clk_i)
+    Inputs are driven at the falling edge of cycle t and taken at the rising
+    edge that ends it. The result of a vector taken in cycle t is read at the
+    falling edge of cycle t + LATENCY.
+    """
 
-        # Outputs of this cycle
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.ready = False
+        self.flushed_in = None
+        self.taken = {}
+        self.dropped = {}
+        self.take_cycles = []
+        self.errors = []
+        self.checked = 0
+        self.flushed = 0
+        self.last_result = None
+        self.flushes_on_result = 0
+        self.x = self.y = self.phi = []
+        self.expected_x = self.expected_y = []
+
+    def load(self, x, y, phi):
+        expected_x, expected_y = model.rotate(x, y, phi)
+        self.x, self.y, self.phi = x.tolist(), y.tolist(), phi.tolist()
+        self.expected_x, self.expected_y = expected_x.tolist(), expected_y.tolist()
+
+    def error(self, text):
+        self.errors.append(f"cycle {self.cycle}: {text}")
+
+    def vector_text(self, index):
+        return f"vector {index} (x={self.x[index]} y={self.y[index]} angle={self.phi[index]})"
+
+    async def start(self):
+        await reset(self.dut)
+        await FallingEdge(self.dut.clk_i)
+        self.sample()
+
+    # Outputs of the current cycle
+    def sample(self):
+        dut = self.dut
+        due = self.cycle - LATENCY
+        index = self.taken.pop(due, None)
+        flush_cycle = self.dropped.pop(due, None)
+
         valid = dut.valid_o.value
         if not valid.is_resolvable:
-            errors.append(f"cycle {cycle}: valid_o is {valid}")
+            self.error(f"valid_o is {valid}")
         elif int(valid):
-            if received >= len(sent_cycles):
-                errors.append(f"cycle {cycle}: valid_o without an input")
-                break
-            out_x = read_signed(dut.x_o)
-            out_y = read_signed(dut.y_o)
-            index = received
-            latencies.add(cycle - sent_cycles[index])
-            if (out_x, out_y) != (expected_x[index], expected_y[index]):
-                errors.append(f"vector {index}: x={x[index]} y={y[index]} angle={phi[index]} "
-                              f"expected ({expected_x[index]}, {expected_y[index]}) "
-                              f"observed ({out_x}, {out_y})")
-            received += 1
+            if index is not None:
+                observed = (read_signed(dut.x_o), read_signed(dut.y_o))
+                expected = (self.expected_x[index], self.expected_y[index])
+                if observed != expected:
+                    self.error(f"{self.vector_text(index)} expected {expected} "
+                               f"observed {observed}")
+                self.checked += 1
+                self.last_result = self.cycle
+            elif flush_cycle is not None:
+                self.error(f"valid_o for the vector of cycle {due}, flushed in cycle "
+                           f"{flush_cycle}")
+            else:
+                self.error(f"valid_o without a vector in cycle {due}")
+        elif index is not None:
+            self.error(f"no valid_o for {self.vector_text(index)} taken in cycle {due}")
 
-        # Inputs for the next edge, random data while valid_i is low
-        if len(sent_cycles) < count and rng.random() < valid_chance:
-            index = len(sent_cycles)
+        ready = dut.ready_o.value
+        if not ready.is_resolvable:
+            self.error(f"ready_o is {ready}")
+            self.ready = False
+        else:
+            self.ready = bool(int(ready))
+        if self.flushed_in == self.cycle - 1 and not self.ready:
+            self.error(f"ready_o low in the cycle after the flush in cycle {self.flushed_in}")
+
+    # Drive the current cycle and move to the next
+    async def step(self, index=None, flush=False):
+        dut = self.dut
+        assert not (flush and index is not None)
+        if index is not None:
+            assert self.ready, "bench offered a vector while ready_o was low"
             dut.valid_i.value = 1
-            dut.x_i.value = int(x[index]) & DATA_MASK
-            dut.y_i.value = int(y[index]) & DATA_MASK
-            dut.angle_i.value = int(phi[index])
-            sent_cycles.append(cycle + 1)
+            dut.x_i.value = self.x[index] & DATA_MASK
+            dut.y_i.value = self.y[index] & DATA_MASK
+            dut.angle_i.value = self.phi[index]
+            self.taken[self.cycle] = index
+            self.take_cycles.append(self.cycle)
         else:
             dut.valid_i.value = 0
-            dut.x_i.value = int(rng.integers(0, DATA_MASK, endpoint=True))
-            dut.y_i.value = int(rng.integers(0, DATA_MASK, endpoint=True))
-            dut.angle_i.value = int(rng.integers(0, model.ADV_ANGLE_MASK, endpoint=True))
-        cycle += 1
-        if len(sent_cycles) == count and cycle - sent_cycles[-1] > idle_limit:
-            errors.append(f"{count - received} outputs missing {idle_limit} cycles after "
-                          "the last input")
-            break
+            dut.x_i.value = self.rng.getrandbits(model.DATA_W)
+            dut.y_i.value = self.rng.getrandbits(model.DATA_W)
+            dut.angle_i.value = self.rng.getrandbits(model.ADV_ANGLE_W)
 
-    # No output after the last one
-    for _ in range(8):
+        dut.flush_i.value = int(flush)
+        if flush:
+            self.flushed_in = self.cycle
+            if self.last_result == self.cycle:
+                self.flushes_on_result += 1
+            for cycle in range(self.cycle - IN_FLIGHT, self.cycle):
+                if cycle in self.taken:
+                    self.taken.pop(cycle)
+                    self.dropped[cycle] = self.cycle
+                    self.flushed += 1
+
         await FallingEdge(dut.clk_i)
-        if dut.valid_o.value.is_resolvable and int(dut.valid_o.value):
-            errors.append("valid_o after the last vector")
-            break
+        self.cycle += 1
+        self.sample()
 
-    dut._log.info(f"{received} of {count} vectors checked, latencies {sorted(latencies)}, "
-                  f"{len(errors)} errors")
-    for line in errors[:20]:
-        dut._log.error(line)
-    assert not errors, f"{len(errors)} errors, first: {errors[0]}"
-    assert len(latencies) == 1, f"latency not constant: {sorted(latencies)}"
-    return latencies.pop()
+    def in_flight(self):
+        return bool(self.taken or self.dropped)
+
+    async def offer(self, index, gap=0):
+        """Idle for gap cycles, then offer the vector in the first cycle with
+        ready_o high; returns the cycle in which it was taken."""
+        for _ in range(gap):
+            await self.step()
+        waited = 0
+        while not self.ready:
+            waited += 1
+            if waited > READY_LIMIT:
+                self.error(f"ready_o low for {READY_LIMIT} cycles")
+                self.finish("stalled")
+            await self.step()
+        taken = self.cycle
+        await self.step(index)
+        return taken
+
+    async def drain(self):
+        while self.taken or self.dropped:
+            await self.step()
+        for _ in range(8):
+            await self.step()
+
+    def finish(self, label):
+        log = self.dut._log
+        log.info(f"{label}: {self.checked} results checked, {self.flushed} vectors flushed, "
+                 f"{len(self.errors)} errors")
+        for line in self.errors[:20]:
+            log.error(line)
+        assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
 
 
 # -----------------------------------------------------------------------------
@@ -166,23 +253,108 @@ async def stream(dut, x, y, phi, valid_chance, rng):
 
 
 @cocotb.test()
-async def test_every_cycle(dut):
-    """One vector per cycle."""
-    await reset(dut)
-    x, y, phi = stimulus(VECTORS, SEED)
-    measured["latency"] = await stream(dut, x, y, phi, 1.0, np.random.default_rng(SEED))
-    dut._log.info(f"latency {measured['latency']} cycles")
+async def test_back_to_back(dut):
+    """Every vector in the first cycle in which the rotator is ready."""
+    bench = Bench(dut, SEED)
+    await bench.start()
+    bench.load(*stimulus(VECTORS, SEED))
+    for index in range(len(bench.x)):
+        await bench.offer(index)
+    await bench.drain()
+
+    first, last = bench.take_cycles[0], bench.take_cycles[-1]
+    run = last + LATENCY - first + 1
+    spacing = collections.Counter(later - earlier for earlier, later
+                                  in zip(bench.take_cycles, bench.take_cycles[1:]))
+    dut._log.info(f"back to back: {len(bench.x)} vectors in {run} cycles, "
+                  f"{run / len(bench.x):.2f} cycles per vector, "
+                  f"spacing {dict(sorted(spacing.items()))}")
+    bench.finish("back to back")
 
 
 @cocotb.test()
 async def test_random_gaps(dut):
-    """Vectors with random gaps; the latency stays that of the full stream."""
-    await reset(dut)
-    x, y, phi = stimulus(VECTORS // 4, SEED + 1)
-    first = await stream(dut, x, y, phi, 0.6, np.random.default_rng(SEED + 1))
-    x, y, phi = stimulus(VECTORS // 4, SEED + 2)
-    second = await stream(dut, x, y, phi, 0.1, np.random.default_rng(SEED + 2))
-    assert first == second, f"latency {first} with short gaps, {second} with long gaps"
-    if "latency" in measured:
-        assert first == measured["latency"], \
-            f"latency {first} with gaps, {measured['latency']} at one vector per cycle"
+    """Short and long idle gaps with random data on the inputs."""
+    bench = Bench(dut, SEED)
+    await bench.start()
+    for stream, chance in enumerate((0.6, 0.1)):
+        bench.load(*stimulus(VECTORS // 2, SEED + 1 + stream))
+        for index in range(len(bench.x)):
+            while not (bench.ready and bench.rng.random() < chance):
+                await bench.step()
+            await bench.offer(index)
+        await bench.drain()
+    bench.finish("random gaps")
+
+
+@cocotb.test()
+async def test_flush(dut):
+    """Flush at every point of a vector's flight, then the next vector."""
+    bench = Bench(dut, SEED)
+    await bench.start()
+    rng = bench.rng
+    bench.load(*stimulus(3 * FLUSHES, SEED + 7))
+    points = collections.Counter()
+    idle_flushes = 0
+    index = 0
+    gap = 0
+
+    for trial in range(FLUSHES):
+        if index + 3 > len(bench.x):
+            break
+
+        # Sometimes a vector ahead, whose result can show in the flush cycle
+        if rng.random() < 0.3:
+            await bench.offer(index, gap)
+            index += 1
+            gap = 0
+
+        # A vector and its flush, at every offset in turn for the first rounds
+        taken = await bench.offer(index, gap)
+        index += 1
+        offset = trial % IN_FLIGHT + 1 if trial < 20 * IN_FLIGHT else rng.randint(1, IN_FLIGHT)
+        while bench.cycle < taken + offset:
+            await bench.step()
+        points[offset] += 1
+        await bench.step(flush=True)
+
+        # The next vector at once or after a gap, sometimes flushed in turn
+        gap = 0 if rng.random() < 0.5 else rng.randint(1, 30)
+        if rng.random() < 0.2:
+            continue
+        taken = await bench.offer(index, gap)
+        index += 1
+        gap = 0
+        while bench.cycle <= taken + LATENCY:
+            await bench.step()
+
+        # A flush with nothing in flight
+        if rng.random() < 0.1:
+            for _ in range(rng.randint(0, 3)):
+                await bench.step()
+            assert not bench.in_flight()
+            await bench.step(flush=True)
+            idle_flushes += 1
+
+    await bench.drain()
+    dut._log.info(f"flush offsets {dict(sorted(points.items()))}, "
+                  f"{idle_flushes} flushes with nothing in flight, "
+                  f"{bench.flushes_on_result} in the cycle of an earlier result")
+    bench.finish("flush")
+    missing = [offset for offset in range(1, IN_FLIGHT + 1) if not points[offset]]
+    assert not missing, f"no flush at offsets {missing}"
+    assert bench.flushes_on_result, "no flush in the cycle of an earlier result"
+
+
+@cocotb.test()
+async def test_corners(dut):
+    """Corner vectors back to back and then with a gap before each."""
+    bench = Bench(dut, SEED)
+    await bench.start()
+    bench.load(*corner_vectors())
+    for index in range(len(bench.x)):
+        await bench.offer(index)
+    for index in range(len(bench.x)):
+        await bench.offer(index, bench.rng.randint(0, LATENCY + 2))
+    await bench.drain()
+    bench.finish("corners")

@@ -20,13 +20,13 @@ BUILD_NAME = "foc_rotate"
 SEEDS = [1, 2]
 
 
-def run_rotator(monkeypatch, seed, vectors=None, testcase=None):
+def run_rotator(monkeypatch, testcase, seed, vectors=None):
     monkeypatch.setenv("PYTHONPATH", os.pathsep.join(
         [str(HERE), str(DV), os.environ.get("PYTHONPATH", "")]))
     monkeypatch.setenv("TKS_ROTATE_SEED", str(seed))
     if vectors is not None:
         monkeypatch.setenv("TKS_ROTATE_VECTORS", str(vectors))
-    test_dir = tks_sim.BUILD_ROOT / BUILD_NAME / f"run_{seed}"
+    test_dir = tks_sim.BUILD_ROOT / BUILD_NAME / f"{testcase}_{seed}"
     test_dir.mkdir(parents=True, exist_ok=True)
     tks_sim.run(
         toplevel="tks_foc_rotate",
@@ -40,10 +40,18 @@ def run_rotator(monkeypatch, seed, vectors=None, testcase=None):
     )
 
 
-def test_rotator(monkeypatch):
-    run_rotator(monkeypatch, SEEDS[0])
+def test_rotator_back_to_back(monkeypatch):
+    run_rotator(monkeypatch, "test_back_to_back", SEEDS[0])
 
 
 @pytest.mark.parametrize("seed", SEEDS[1:])
 def test_rotator_random_gaps(monkeypatch, seed):
-    run_rotator(monkeypatch, seed, vectors=8000, testcase="test_random_gaps")
+    run_rotator(monkeypatch, "test_random_gaps", seed, vectors=8000)
+
+
+def test_rotator_flush(monkeypatch):
+    run_rotator(monkeypatch, "test_flush", SEEDS[0])
+
+
+def test_rotator_corners(monkeypatch):
+    run_rotator(monkeypatch, "test_corners", SEEDS[0])
