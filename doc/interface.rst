@@ -2151,9 +2151,9 @@ so no value overflows. The rotator is iterative. It takes one vector at a
 time, applies the quarter turn and micro-rotation 0 as it takes the vector and
 one further micro-rotation per cycle, and returns the result 20 cycles after
 the vector. It can take the next vector in the cycle of the last
-micro-rotation, so it is ready again 19 cycles after a vector. The next update cannot start before the current one has left the
-loop, so the two passes of an update never meet in it. Leaving RUNNING drops a
-vector in flight.
+micro-rotation, so it is ready again 19 cycles after a vector. The next update
+cannot start before the current one has left the loop, so the two passes of an
+update never meet in it. Leaving RUNNING drops a vector in flight.
 
 Park pass
 ~~~~~~~~~
