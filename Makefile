@@ -110,9 +110,10 @@ mutants:
 synth:
 	@set -e; $(foreach block,$(BLOCK),scripts/synth.sh $(block);)
 
-# Layout and gate-level run, slow, so they stay out of ci
+# Layout and gate-level run, slow, so they stay out of ci. SIGNOFF=1 redoes
+# only the signoff timing of finished layouts and keeps their flow results.
 pnr:
-	@set -e; $(foreach block,$(call only,scu lockstep foc),scripts/pnr.sh $(block);)
+	@set -e; $(foreach block,$(call only,scu lockstep foc),scripts/pnr.sh $(block) $(if $(SIGNOFF),--signoff);)
 
 gls:
 	@set -e; $(foreach block,$(call only,scu lockstep foc),scripts/gls.sh $(block);)

@@ -5,8 +5,13 @@
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
-block=${1:?usage: scripts/pnr.sh BLOCK [RUN...]}
+block=${1:?usage: scripts/pnr.sh BLOCK [--signoff] [RUN...]}
 shift
+signoff=0
+if [[ ${1:-} == --signoff ]]; then
+  signoff=1
+  shift
+fi
 export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
 export TMPDIR=/tmp
 build=$(realpath -m "${TKS_PNR_DIR:-/work/build/pnr/$block}")
@@ -26,6 +31,14 @@ fail() {
 report() {
   python3 -u "$root/scripts/flow_report.py" --block "$block" --pnr "$build" \
     --runs "${units[@]}" top 2>&1
+}
+
+nickname_of() {
+  if [[ $1 == top ]]; then
+    echo "tks_$block"
+  else
+    echo "tks_${block}_$1"
+  fi
 }
 
 # -----------------------------------------------------------------------------
@@ -93,6 +106,27 @@ if ! flock -n "$lock_fd"; then
     "try again when it has ended"
 fi
 echo "$$" > "$lock"
+
+# -----------------------------------------------------------------------------
+# Signoff alone
+# -----------------------------------------------------------------------------
+
+# With --signoff the flow results are kept, and only the checks and the
+# signoff timing that follow the flow are redone, for the named runs or for
+# all of them. Every run must have finished its flow, which is checked before
+# anything in the build folder is changed.
+if ((signoff)); then
+  ((${#runs[@]} > 0)) || runs=("${units[@]}" top)
+  for run in "${runs[@]}"; do
+    nickname=$(nickname_of "$run")
+    flow_results=(results/asap7/$nickname/base/6_final.{odb,sdc,spef}
+                  logs/asap7/$nickname/base/5_2_route.json)
+    for file in "${flow_results[@]}"; do
+      [[ -f $build/$file ]] ||
+        fail "$run: no $build/$file, the flow of $run has not finished, lay it out again"
+    done
+  done
+fi
 
 # -----------------------------------------------------------------------------
 # Build folder
@@ -271,34 +305,44 @@ started=$(date +%s)
 trap summarize EXIT
 for run in "${runs[@]}"; do
   start=$(date +%s)
-  rm -f "$build/$run.json" "$build/$run.wall.json"
+  nickname=$(nickname_of "$run")
+  results=$build/results/asap7/$nickname/base
+  logs=$build/logs/asap7/$nickname/base
   if [[ $run == top ]]; then
+    config=("DESIGN_CONFIG=$config_top")
+    ((${#macros[@]} == 0)) || config+=("BLOCKS=${macros[*]}")
     for unit in "${macros[@]}"; do
       model=$build/results/asap7/tks_${block}_$unit/base/${unit}_WC.lib
       [[ -f $model ]] || fail "no timing model of $unit, lay out the unit first"
     done
-    clean_run "tks_$block"
-    config=("DESIGN_CONFIG=$config_top")
+  else
+    [[ -f $root/syn/$block/$run/config.mk ]] || fail "no config for unit $run"
+    config=("DESIGN_CONFIG=$root/syn/$block/$run/config.mk")
+  fi
+  rm -f "$build/$run.json" "$build/$run.wall.json" "$build/$run.timing.log" \
+    "$logs/tks_final.log" "$build"/reports/asap7/"$nickname"/base/tks_*.rpt
+
+  # Flow
+  if ((signoff)); then
+    echo "pnr: signoff of $run"
+  elif [[ $run == top ]]; then
+    clean_run "$nickname"
     if ((${#macros[@]} > 0)); then
       echo "pnr: $block top with ${#macros[@]} units as macros"
-      config+=("BLOCKS=${macros[*]}")
     else
       echo "pnr: $block laid out whole"
     fi
     "${flow[@]}" "${config[@]}" finish > "$build/top.log" 2>&1 ||
       fail "top failed, see $build/top.log"
   else
-    [[ -f $root/syn/$block/$run/config.mk ]] || fail "no config for unit $run"
-    clean_run "tks_${block}_$run"
+    clean_run "$nickname"
     echo "pnr: unit $run"
-    config=("DESIGN_CONFIG=$root/syn/$block/$run/config.mk")
     "${flow[@]}" "${config[@]}" generate_abstract > "$build/$run.log" 2>&1 ||
       fail "$run failed, see $build/$run.log"
 
     # Both corner models of a unit carry the unit name as library name, and
     # OpenROAD warns about the second one. Each gets the corner in its name,
     # so that the libraries of the top run can be told apart.
-    results=$build/results/asap7/tks_${block}_$run/base
     for corner in WC BC; do
       sed -i -E "s/^library \(\"?$run\"?\)/library (${run}_$corner)/" "$results/${run}_$corner.lib"
       grep -q "^library (${run}_$corner)" "$results/${run}_$corner.lib" ||
@@ -311,16 +355,13 @@ for run in "${runs[@]}"; do
   fi
 
   # Technology mapping must have had the clock period as its delay target
-  nickname=tks_$block
-  [[ $run == top ]] || nickname=tks_${block}_$run
-  period=$(cat "$build/results/asap7/$nickname/base/clock_period.txt" 2> /dev/null || true)
+  period=$(cat "$results/clock_period.txt" 2> /dev/null || true)
   [[ $period =~ ^[0-9.]+$ ]] || fail "$run: no clock period for technology mapping"
-  grep -q "STA-1140" "$build"/logs/asap7/"$nickname"/base/*.log &&
+  grep -q "STA-1140" "$logs"/*.log &&
     fail "$run: a Liberty library was read twice under one name"
 
   # Lines that every stage's SDC must carry, after the input copy of synthesis
   if ((${#sdc_keeps[@]} > 0)); then
-    results=$build/results/asap7/$nickname/base
     [[ -f $results/6_final.sdc ]] || fail "$run: no final SDC in $results"
     for sdc in "$results"/[1-9]_*.sdc; do
       [[ $sdc == */1_2_yosys.sdc ]] && continue
@@ -335,11 +376,21 @@ for run in "${runs[@]}"; do
     echo "pnr: $run, every stage SDC keeps the clear arcs and the trip exceptions"
   fi
 
+  # Signoff timing
   TKS_PORT_PATHS=$port_paths TKS_METRICS=$build/$run.json "${flow[@]}" "${config[@]}" run \
     RUN_SCRIPT="$build/final_timing.tcl" RUN_LOG_NAME_STEM=tks_final \
     > "$build/$run.timing.log" 2>&1 || fail "signoff timing of $run failed, see $build/$run.timing.log"
+
+  # The wall time of the earlier flow is not kept, so a signoff alone adds
+  # its own time to the total that the flow logged for its steps.
   seconds=$(($(date +%s) - start))
-  echo "{\"seconds\": $seconds}" > "$build/$run.wall.json"
   echo "pnr: $run took $seconds s"
+  if ((signoff)); then
+    flow_seconds=$(python3 "$FLOW_HOME/util/genElapsedTime.py" --noHeader -d "$logs" 2> /dev/null |
+                   awk '$1 == "Total" { print $2 }')
+    [[ $flow_seconds =~ ^[0-9]+$ ]] || fail "$run: no elapsed time in the flow logs of $logs"
+    seconds=$((seconds + flow_seconds))
+  fi
+  echo "{\"seconds\": $seconds}" > "$build/$run.wall.json"
 done
 finished=1
