@@ -54,6 +54,7 @@
 #define TKS_FOC_CMP_B                     0x0BCu
 #define TKS_FOC_CMP_C                     0x0C0u
 #define TKS_FOC_CMP_PERIOD                0x0C4u
+#define TKS_FOC_CMP_TRIG_DELAY            0x0C8u
 #define TKS_FOC_COUNT_UPDATES             0x0D0u
 #define TKS_FOC_COUNT_LATE                0x0D4u
 #define TKS_FOC_COUNT_DROPPED             0x0D8u
@@ -135,6 +136,7 @@
 #define TKS_FOC_THETA_MASK                0xFFFFFu
 #define TKS_FOC_CMP_PERIOD_MASK           0xFFFFu
 #define TKS_FOC_CMP_PERIOD_DOUBLE         (1u << 16)
+#define TKS_FOC_CMP_TRIG_DELAY_MASK       0xFFFFu
 
 /* ==========================================================================
  * Codes

@@ -263,6 +263,7 @@ package tks_foc_pkg;
   localparam logic [ApbAddrW-1:0] RegCmpB = 12'h0BC;
   localparam logic [ApbAddrW-1:0] RegCmpC = 12'h0C0;
   localparam logic [ApbAddrW-1:0] RegCmpPeriod = 12'h0C4;
+  localparam logic [ApbAddrW-1:0] RegCmpTrigDelay = 12'h0C8;
   localparam logic [ApbAddrW-1:0] RegCountUpdates = 12'h0D0;
   localparam logic [ApbAddrW-1:0] RegCountLate = 12'h0D4;
   localparam logic [ApbAddrW-1:0] RegCountDropped = 12'h0D8;

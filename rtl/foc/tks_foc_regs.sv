@@ -129,6 +129,7 @@ module tks_foc_regs
     SelCmpB,
     SelCmpC,
     SelCmpPeriod,
+    SelCmpTrigDelay,
     SelCountUpdates,
     SelCountLate,
     SelCountDropped
@@ -182,6 +183,7 @@ module tks_foc_regs
       RegCmpB:          sel = SelCmpB;
       RegCmpC:          sel = SelCmpC;
       RegCmpPeriod:     sel = SelCmpPeriod;
+      RegCmpTrigDelay:  sel = SelCmpTrigDelay;
       RegCountUpdates:  sel = SelCountUpdates;
       RegCountLate:     sel = SelCountLate;
       RegCountDropped:  sel = SelCountDropped;
@@ -193,7 +195,7 @@ module tks_foc_regs
   function automatic logic is_read_only(sel_e sel);
     unique case (sel)
       SelId, SelHwcfg, SelStatus, SelTrip, SelIdMeas, SelIqMeas, SelVdCmd, SelVqCmd, SelVdc,
-          SelTheta, SelCmpA, SelCmpB, SelCmpC, SelCmpPeriod:
+          SelTheta, SelCmpA, SelCmpB, SelCmpC, SelCmpPeriod, SelCmpTrigDelay:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -603,6 +605,7 @@ module tks_foc_regs
         read_data[PeriodW-1:0]  = active_i.period;
         read_data[CmpDoubleBit] = active_i.double_update;
       end
+      SelCmpTrigDelay:  read_data[PeriodW-1:0] = active_i.trig_delay;
       SelCountUpdates:  read_data = count_updates_q;
       SelCountLate:     read_data = count_late_q;
       SelCountDropped:  read_data = count_dropped_q;
@@ -623,7 +626,7 @@ module tks_foc_regs
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{pprot_i, active_i.trig_delay};
+  assign unused_inputs = ^pprot_i;
 
   // ==========================================================================
   // Assertions
