@@ -1974,13 +1974,17 @@ down half, so each half is PERIOD cycles long and a carrier period lasts
 The update points are the valleys and, while DOUBLE is in effect, also the
 peaks. Every change that happens at an update point u is made at the clock edge
 that starts cycle u, from the values held in cycle u - 1, so cycle u already
-runs with the new values. The changes made at an update point are:
+runs with the new values and a register write used at u must complete in cycle
+u - 2 or earlier. The changes made at an update point are:
 
 * the active compare set is replaced by the pending set (FOC Pending and Active
   Sets);
 * at a valley, the carrier's PERIOD and DOUBLE are replaced, by those of the
-  loaded set while RUNNING, and by the PERIOD register and CTRL.DOUBLE while
-  STOPPED or TRIPPED (a RUNNING valley that loads no set keeps them);
+  loaded set if the block is RUNNING in cycle u - 1, and by the PERIOD register
+  and CTRL.DOUBLE if it is STOPPED or TRIPPED in cycle u - 1 (a RUNNING valley
+  that loads no set keeps them). A set is loaded also at a valley at which the
+  block stops because CTRL.ENABLE is clear, and its compare values are then
+  discarded with the active set;
 * the carrier's trigger delay is replaced by that of the loaded set at every
   update point that loads one, and by the TRIG_DELAY register at a valley
   while STOPPED or TRIPPED;
@@ -1993,17 +1997,26 @@ Protection), and a successful clear makes it STOPPED in the cycle after the
 write. On a trip CTRL.ENABLE is cleared. The run state is shown on
 ``state_o`` and in STATUS.
 
-The ADC is triggered only while RUNNING. With d the carrier's trigger delay
-in effect from an update point u, ``adc_trig_o`` is high in cycle u + d + 1 if
-the block is RUNNING in cycle u + d. The registers keep TRIG_DELAY below
+The ADC is triggered only from RUNNING. With d the carrier's trigger delay in
+effect from an update point u, ``adc_trig_o`` is high in cycle u + d + 1 if
+the block is RUNNING in cycle u + d, so a trigger can still show in the first
+cycle after the block has left RUNNING. The registers keep TRIG_DELAY below
 PERIOD, and an update copies both in one cycle, so the delay in effect is
 always below the carrier's PERIOD and every update point has exactly one
-trigger, in the half-period that it starts. A TRIG_DELAY written while RUNNING
-therefore takes effect at the update point that loads the first set computed
-after the write, together with any PERIOD and DOUBLE written before it. No
-write needs to wait for the carrier. The register checks alone fix the order
-of the writes: PERIOD first when both rise, and TRIG_DELAY first when both
-fall.
+trigger, in one of the cycles u + 1 to u + PERIOD. CMP_TRIG_DELAY shows the
+delay in effect.
+
+A TRIG_DELAY written while RUNNING takes effect at the update point that loads
+the first set copied after the write (FOC Update Sequence), and PERIOD and
+DOUBLE follow the same rule, so no write has to wait for the carrier. The
+register checks fix the order of the writes: PERIOD first when both rise, and
+TRIG_DELAY first when both fall. A raised delay needs no further care. A delay
+lowered by D cycles brings the trigger of the point that loads it D cycles
+closer to the trigger before, and a trigger that comes while the conversion
+before it is still pending trips SAMPLE_TIMEOUT (FOC Sample Path). While
+RUNNING, software therefore lowers TRIG_DELAY in steps no larger than the
+interval between update points less the ADC's conversion time, and waits for
+CMP_TRIG_DELAY to show each step before it writes the next.
 
 FOC Carrier and Leg References
 ------------------------------
@@ -2061,7 +2074,10 @@ is handled as follows:
 
 A set that arrives while STOPPED or TRIPPED is dropped as STRAY and is not
 checked. Leaving RUNNING abandons the pending conversion and the update in
-flight (FOC Update Sequence).
+flight (FOC Update Sequence). A set converted before the block left RUNNING
+would answer the first trigger of the next run if it arrived after that
+trigger, so software lets at least the ADC's conversion time pass between
+leaving RUNNING and the valley at which CTRL.ENABLE starts the block again.
 
 Every set that arrives while RUNNING is checked, dropped ones included. The
 offsets of cycle a are subtracted first, each trimmed current being
@@ -2429,6 +2445,7 @@ Offset Register       Type Flags Fields and reset values
 0x0C0  CMP_C          RO         [15:0] leg c
 0x0C4  CMP_PERIOD     RO         [15:0] PERIOD of the carrier, [16] DOUBLE of the carrier,
                                  reset 16650
+0x0C8  CMP_TRIG_DELAY RO         [15:0] trigger delay of the carrier, reset 0
 0x0D0  COUNT_UPDATES  WC         Completed updates, saturating, a write clears it
 0x0D4  COUNT_LATE     WC         LATE events, saturating, a write clears it
 0x0D8  COUNT_DROPPED  WC         STRAY and OVERRUN sets, saturating, a write clears it
@@ -2453,9 +2470,11 @@ Sample set while an update is in flight       Dropped as OVERRUN, checked
 Sample set with no conversion pending         Dropped as STRAY, checked while RUNNING
 Pending set completed in the cycle of an      Waits for the next update point, LATE
 update point
-PERIOD written in the cycle of a valley       Takes effect at the following valley
-PERIOD and TRIG_DELAY written while RUNNING   Both take effect at the update point that loads the
-                                              first set computed after the later write
+PERIOD, DOUBLE or TRIG_DELAY written in cycle Takes effect at the following valley
+u - 1 or u of a STOPPED valley u
+PERIOD, DOUBLE or TRIG_DELAY written while    Each takes effect at the update point that loads the
+RUNNING                                       first set copied after its write, so a set copied
+                                              between two writes carries the first only
 Trip cause in the cycle of a TRIP_CLEAR       Trip wins, the clear is refused with PSLVERR
 Trip cause in the cycle of an ENABLE write    Trip wins, ENABLE stays clear
 trip_ni low during a dead time or an active   All gates off at once, HARDWARE latched, safe state OFF
@@ -2525,9 +2544,10 @@ The design departs from the reviewed plan in the points below.
   rounded V_max missed the compare accuracy close to the d-axis limit.
 * The plan's ID_IQ and VD_VQ registers are split into ID_MEAS, IQ_MEAS,
   VD_CMD and VQ_CMD, because each value has 18 bits.
-* The ADC is triggered and its sets are checked only while RUNNING. While
+* The ADC is triggered and its sets are checked only from RUNNING. While
   STOPPED the gates are off, and while TRIPPED a cause is already latched and
-  the safe state held, so no conversion is started.
+  the safe state held, so no conversion is started. A trigger decided in the
+  last RUNNING cycle still shows in the cycle after it.
 * A leg asks for OFF after the block enters RUNNING until the first set is
   loaded, so the gates never run on a compare set of an earlier run.
 * DEADTIME is at least 1, so that every hand-over has a dead time.
@@ -2539,7 +2559,9 @@ The design departs from the reviewed plan in the points below.
 * The trigger delay travels with the pending set, as PERIOD and DOUBLE do. A
   delay taken from the register at once could lie beyond the carrier's PERIOD
   while a raised PERIOD waits for its set, and that update point would get no
-  trigger.
+  trigger. A lowered delay moves one trigger closer to the one before it, and
+  the block cannot know the ADC's conversion time, so the size of each step
+  is left to software (FOC Run States and Update Points).
 * The release of the gate cut waits for a reset synchronizer of its own
   (FOC Protection), so a glitch that the trip_ni synchronizer never sees
   cannot meet the recovery time of the cut flop.
