@@ -147,6 +147,7 @@ class Update:
     values: tuple = None
     period: int = None
     double: int = None
+    delay: int = None
     abandoned: bool = False
     loaded: int = None
 
@@ -301,11 +302,13 @@ class CycleModel:
         result.slack = np.zeros(cycles + 4, dtype=np.int64)
         result.active = []
         result.carrier = []
+        result.delay = []
 
         state = STOPPED
         mode = ctrl_reset["MODE"]
         carrier_period = regs["PERIOD"]
         carrier_double = ctrl_reset["DOUBLE"]
+        carrier_delay = regs["TRIG_DELAY"]
         phase = 0
         trip = 0
         first = 0
@@ -351,6 +354,7 @@ class CycleModel:
             result.trip_n[t] = sync[1]
             result.active.append(active)
             result.carrier.append((carrier_period, carrier_double))
+            result.delay.append(carrier_delay)
 
             # Trip input synchronizer and filter
             trip_n = sync[1]
@@ -401,6 +405,7 @@ class CycleModel:
                 double = ctrl_fields(regs["CTRL"])["DOUBLE"]
                 in_flight.period = period
                 in_flight.double = double
+                in_flight.delay = regs["TRIG_DELAY"]
                 if mode == MODE_DUTY:
                     in_flight.values = duty_values(
                         (regs["DUTY_A"], regs["DUTY_B"], regs["DUTY_C"]), period, regs["MIN_PULSE"])
@@ -467,6 +472,7 @@ class CycleModel:
                 next_phase = 0
             point = valley or (peak and carrier_double)
             next_period, next_double = carrier_period, carrier_double
+            next_delay = carrier_delay
             loaded = None
             if point:
                 result.update_points.append(t + 1)
@@ -483,6 +489,7 @@ class CycleModel:
                         active = loaded
                         loaded.loaded = t + 1
                         result.loads.append((t + 1, loaded))
+                        next_delay = loaded.delay
                         if valley:
                             next_period, next_double = loaded.period, loaded.double
                     if not ctrl_fields(regs["CTRL"])["ENABLE"]:
@@ -490,12 +497,12 @@ class CycleModel:
                 elif valley and state != RUNNING:
                     next_period = regs["PERIOD"]
                     next_double = ctrl_fields(regs["CTRL"])["DOUBLE"]
+                    next_delay = regs["TRIG_DELAY"]
                     if (next_state == STOPPED and state == STOPPED
                             and ctrl_fields(regs["CTRL"])["ENABLE"]):
                         next_state = RUNNING
                 mode = ctrl_fields(regs["CTRL"])["MODE"]
-                delay = regs["TRIG_DELAY"]
-                trig_due[t + 1 + delay + 1] = t + 1
+                trig_due[t + 1 + next_delay + 1] = t + 1
 
             # Leaving RUNNING abandons the sample path and the sets
             if state == RUNNING and next_state != RUNNING:
@@ -539,6 +546,7 @@ class CycleModel:
             trip = next_trip
             phase = next_phase
             carrier_period, carrier_double = next_period, next_double
+            carrier_delay = next_delay
             trig_due.pop(t, None)
 
         result.updates = updates
