@@ -8,6 +8,7 @@ rtl/foc/tks_foc_rotate.sv
 rtl/foc/tks_foc_sense.sv
 rtl/foc/tks_foc_mul.sv
 rtl/foc/tks_foc_isqrt.sv
+rtl/foc/tks_foc_pi.sv
 rtl/foc/tks_foc_loop.sv
 rtl/foc/tks_foc_modulator.sv
 rtl/foc/tks_foc_pwm.sv

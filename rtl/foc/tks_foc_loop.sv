@@ -53,18 +53,12 @@ module tks_foc_loop
   localparam int unsigned VoltW = DataFracW;
   localparam int unsigned LimitFracW = GainW;
   localparam int unsigned LimitProductW = VoltW + LimitFracW;
-  localparam int unsigned RadicandW = 2 * VoltW;
-  localparam int unsigned SpillW = LimitProductW + LimitFracW + 1;
-  localparam int unsigned TermW = SpillW - 2 * LimitFracW;
   localparam int unsigned CyclesW = PeriodW + 1;
   localparam int unsigned AdvanceW = GainW + CyclesW;
   localparam int unsigned AdvanceSplit = CyclesW;
   localparam int unsigned AdvanceFracW = 24;
   localparam int unsigned AdvanceSumW = AdvAngleW + AdvanceFracW;
   localparam int unsigned AngleShift = AdvAngleW - AngleW;
-  localparam int unsigned RefShift = 6;
-  localparam int unsigned IntegShift = IntegFracW - DataFracW;
-  localparam int unsigned SumW = DataW + 4;
   localparam int unsigned StepW = 4;
   localparam int unsigned ModLeadMin = 24;
   localparam int unsigned AgeW = 5;
@@ -75,7 +69,6 @@ module tks_foc_loop
 
   typedef logic signed [ProductW-1:0] product_t;
   typedef logic signed [DataW-1:0] data_t;
-  typedef logic signed [IntegW-1:0] integ_t;
 
   // ==========================================================================
   // Schedule
@@ -169,15 +162,6 @@ module tks_foc_loop
     return data_t'(value);
   endfunction
 
-  function automatic integ_t sat_integ(product_t value);
-    if (value > product_t'({1'b0, {(IntegW - 1) {1'b1}}})) begin
-      return {1'b0, {(IntegW - 1) {1'b1}}};
-    end else if (value < -product_t'({1'b1, {(IntegW - 1) {1'b0}}})) begin
-      return {1'b1, {(IntegW - 1) {1'b0}}};
-    end
-    return integ_t'(value);
-  endfunction
-
   // Register format, R(x, 6) saturated to 18 bits
   function automatic logic signed [ValueW-1:0] register_value(data_t value);
     logic signed [DataW:0] rounded;
@@ -188,30 +172,6 @@ module tks_foc_loop
       return ValueW'(-(2 ** (ValueW - 1)));
     end
     return ValueW'(rounded);
-  endfunction
-
-  function automatic data_t clamp(data_t value, logic [VoltW-1:0] limit);
-    data_t bound;
-    bound = data_t'(limit);
-    if (value > bound) begin
-      return bound;
-    end else if (value < -bound) begin
-      return -bound;
-    end
-    return value;
-  endfunction
-
-  // Beyond the limit with the error driving further into it
-  function automatic logic held(data_t value, logic [VoltW-1:0] limit, data_t error);
-    data_t bound;
-    bound = data_t'(limit);
-    return (value > bound && error > 0) || (value < -bound && error < 0);
-  endfunction
-
-  function automatic data_t error_of(logic signed [RefW-1:0] reference, data_t current);
-    logic signed [DataW:0] difference;
-    difference = ((DataW + 1)'(reference) <<< RefShift) - (DataW + 1)'(current);
-    return sat_data(product_t'(difference));
   endfunction
 
   // ==========================================================================
@@ -306,16 +266,11 @@ module tks_foc_loop
   // ==========================================================================
 
   typedef struct packed {
-    mode_e                    mode;
     logic                     decouple;
     logic [GainW-1:0]         kp_d;
     logic [GainW-1:0]         ki_d;
     logic [GainW-1:0]         kp_q;
     logic [GainW-1:0]         ki_q;
-    logic signed [RefW-1:0]   id_ref;
-    logic signed [RefW-1:0]   iq_ref;
-    logic signed [RefW-1:0]   vd_ref;
-    logic signed [RefW-1:0]   vq_ref;
     logic [GainW-1:0]         ld;
     logic [GainW-1:0]         lq;
     logic [GainW-1:0]         psi;
@@ -329,28 +284,14 @@ module tks_foc_loop
   mod_job_t job_q;
   logic signed [ClarkeW-1:0] clarke_alpha_q;
   logic signed [ClarkeW-1:0] clarke_beta_q;
-  integ_t integ_d_q;
-  integ_t integ_q_q;
-  integ_t snap_d_q;
-  integ_t snap_q_q;
-  logic integ_live;
-  logic current;
-
-  assign integ_live = running_i && mode_i == ModeCurrent;
-  assign current = copy_q.mode == ModeCurrent;
 
   always_ff @(posedge clk_i) begin
     if (start) begin
-      copy_q.mode <= mode_i;
       copy_q.decouple <= cfg_i.decouple;
       copy_q.kp_d <= cfg_i.kp_d;
       copy_q.ki_d <= cfg_i.ki_d;
       copy_q.kp_q <= cfg_i.kp_q;
       copy_q.ki_q <= cfg_i.ki_q;
-      copy_q.id_ref <= cfg_i.id_ref;
-      copy_q.iq_ref <= cfg_i.iq_ref;
-      copy_q.vd_ref <= cfg_i.vd_ref;
-      copy_q.vq_ref <= cfg_i.vq_ref;
       copy_q.ld <= cfg_i.ld;
       copy_q.lq <= cfg_i.lq;
       copy_q.psi <= cfg_i.psi;
@@ -372,11 +313,6 @@ module tks_foc_loop
       clarke_alpha_q <= (ClarkeW'(token_i.current_a) <<< 1) - ClarkeW'(token_i.current_b) -
           ClarkeW'(token_i.current_c);
       clarke_beta_q <= ClarkeW'(token_i.current_b) - ClarkeW'(token_i.current_c);
-
-      // The update works on the integrators of its token cycle, the same
-      // cycle as the register copy, so a later clear cannot tear an update.
-      snap_d_q <= integ_live ? integ_d_q : '0;
-      snap_q_q <= integ_live ? integ_q_q : '0;
     end
   end
 
@@ -396,7 +332,6 @@ module tks_foc_loop
   logic        [      CyclesW-1:0] cycles_per_update;
   logic        [        VoltW-1:0] vdc_scaled;
   logic        [     AdvanceW-1:0] advance_cycles_q;
-  logic        [        VoltW-1:0] vmax_q;
   logic        [LimitProductW-1:0] limit_product_q;
   logic        [        VoltW-1:0] limit_whole;
   logic        [   LimitFracW-1:0] limit_fraction;
@@ -405,10 +340,13 @@ module tks_foc_loop
   data_t                           wpsi_q;
   data_t                           id_q;
   data_t                           iq_q;
-  data_t                           error_d_q;
-  data_t                           error_q_q;
-  data_t                           vd_q;
-  logic        [        VoltW-1:0] vd_magnitude_q;
+  data_t                           error_d;
+  data_t                           error_q;
+  data_t                           vd;
+  logic        [        VoltW-1:0] vd_magnitude;
+  data_t                           vq;
+  data_t                           ff_d_q;
+  data_t                           ff_q_q;
 
   assign cycles_per_update = job_q.double_update ? CyclesW'(job_q.period) :
       CyclesW'(job_q.period) << 1;
@@ -483,12 +421,12 @@ module tks_foc_loop
       unique case (step_q)
         ControlKiD: begin
           op_issue  = OpKiD;
-          operand_a = MulW'(error_d_q);
+          operand_a = MulW'(error_d);
           operand_b = MulW'(copy_q.ki_d);
         end
         ControlKpD: begin
           op_issue  = OpKpD;
-          operand_a = MulW'(error_d_q);
+          operand_a = MulW'(error_d);
           operand_b = MulW'(copy_q.kp_d);
         end
         ControlFfD: begin
@@ -498,12 +436,12 @@ module tks_foc_loop
         end
         ControlKiQ: begin
           op_issue  = OpKiQ;
-          operand_a = MulW'(error_q_q);
+          operand_a = MulW'(error_q);
           operand_b = MulW'(copy_q.ki_q);
         end
         ControlKpQ: begin
           op_issue  = OpKpQ;
-          operand_a = MulW'(error_q_q);
+          operand_a = MulW'(error_q);
           operand_b = MulW'(copy_q.kp_q);
         end
         ControlFfQ: begin
@@ -514,8 +452,8 @@ module tks_foc_loop
         // Whole part of A^2 - (2^16 vd)^2 as a product of sum and difference
         ControlRadicand: begin
           op_issue  = OpRadicand;
-          operand_a = MulW'(limit_whole - vd_magnitude_q);
-          operand_b = MulW'((VoltW + 1)'(limit_whole) + (VoltW + 1)'(vd_magnitude_q));
+          operand_a = MulW'(limit_whole - vd_magnitude);
+          operand_b = MulW'((VoltW + 1)'(limit_whole) + (VoltW + 1)'(vd_magnitude));
         end
         default: ;
       endcase
@@ -552,20 +490,8 @@ module tks_foc_loop
   logic [AdvAngleW-1:0] advance_turn_q;
   logic [AdvAngleW-1:0] theta_adv_q;
   logic [AdvAngleW-1:0] theta_scaled;
-  logic [LimitProductW-1:0] fraction_cross_q;
-  logic [SpillW-1:0] fraction_spill;
-  logic [TermW-1:0] fraction_term;
-  logic [TermW-1:0] fraction_term_q;
-  logic [2*LimitFracW-1:0] unused_fraction_spill;
 
   assign theta_scaled = AdvAngleW'(copy_q.theta) << AngleShift;
-
-  // With A = 2^16 W + F, (A - B)(A + B) is 2^32 (W - |vd|)(W + |vd|) plus
-  // 2^17 W F + F^2. The last two terms do not depend on vd, so their part of
-  // the radicand is formed here and the control steps need one pass only.
-  assign fraction_spill = (SpillW'(fraction_cross_q) << (LimitFracW + 1)) +
-      SpillW'(product[2*LimitFracW-1:0]);
-  assign {fraction_term, unused_fraction_spill} = fraction_spill;
 
   // Only the low 44 bits reach the wrapped angle, so the sum stops there
   assign advance_sum = (AdvanceSumW'(product) << AdvanceSplit) + advance_low_q +
@@ -576,12 +502,7 @@ module tks_foc_loop
     unique case (op_out)
       OpAlpha:   park_x_q <= sat_data(round_shift(product, ClarkeShift));
       OpAdvance: advance_cycles_q <= product[AdvanceW-1:0];
-      OpLimit: begin
-        vmax_q          <= VoltW'(round_shift(product, LimitFracW));
-        limit_product_q <= product[LimitProductW-1:0];
-      end
-      OpCross:   fraction_cross_q <= product[LimitProductW-1:0];
-      OpSquare:  fraction_term_q <= fraction_term;
+      OpLimit:   limit_product_q <= product[LimitProductW-1:0];
       OpLd:      wld_q <= sat_data(round_shift(product, 4));
       OpLq:      wlq_q <= sat_data(round_shift(product, 4));
       OpPsi:     wpsi_q <= sat_data(round_shift(product, 4));
@@ -595,16 +516,26 @@ module tks_foc_loop
     end
   end
 
+  // Decoupling terms, taken by the PI sums
+  always_ff @(posedge clk_i) begin
+    unique case (op_out)
+      OpFfD:   ff_d_q <= copy_q.decouple ? sat_data(-round_shift(product, DataFracW)) : '0;
+      OpFfQ: begin
+        ff_q_q <= copy_q.decouple ?
+            sat_data(round_shift(product + (product_t'(wpsi_q) <<< DataFracW), DataFracW)) : '0;
+      end
+      default: ;
+    endcase
+  end
+
   // ==========================================================================
   // Park result
   // ==========================================================================
 
   always_ff @(posedge clk_i) begin
     if (park_take) begin
-      id_q      <= rot_x_i;
-      iq_q      <= rot_y_i;
-      error_d_q <= error_of(copy_q.id_ref, rot_x_i);
-      error_q_q <= error_of(copy_q.iq_ref, rot_y_i);
+      id_q <= rot_x_i;
+      iq_q <= rot_y_i;
     end
   end
 
@@ -612,133 +543,41 @@ module tks_foc_loop
   // PI controllers and voltage limit
   // ==========================================================================
 
-  integ_t next_d_q;
-  integ_t next_q_q;
-  data_t prop_d_q;
-  data_t prop_q_q;
-  data_t ff_d_q;
-  data_t ff_q_q;
-  data_t u_d_q;
-  data_t u_q_q;
-  data_t u_d;
-  data_t u_q;
-  logic hold_d_q;
-  logic beyond_d_q;
-  logic [DataW-1:0] u_d_magnitude;
-  logic beyond_d;
-  data_t vd;
-
-  function automatic data_t pi_output(data_t proportional, integ_t integral, data_t forward);
-    logic signed [SumW-1:0] sum;
-    sum = SumW'(proportional) + SumW'(integral >>> IntegShift) + SumW'(forward) +
-        SumW'({1'b0, integral[IntegShift-1]});
-    return sat_data(product_t'(sum));
-  endfunction
-
-  assign u_d_magnitude = u_d_q < 0 ? DataW'(-u_d_q) : DataW'(u_d_q);
-
-  // 2^16 |u_d| > A exactly when |u_d| exceeds the whole part of A
-  assign beyond_d = u_d_magnitude > DataW'(limit_whole);
-
-  always_comb begin
-    if (!beyond_d) begin
-      vd = u_d_q;
-    end else if (u_d_q < 0) begin
-      vd = -data_t'(vmax_q);
-    end else begin
-      vd = data_t'(vmax_q);
-    end
-  end
-
-  // VOLTAGE and DUTY take the references in place of the PI outputs
-  always_comb begin
-    if (current) begin
-      u_d = pi_output(prop_d_q, next_d_q, ff_d_q);
-      u_q = pi_output(prop_q_q, next_q_q, ff_q_q);
-    end else begin
-      u_d = data_t'(copy_q.vd_ref) <<< RefShift;
-      u_q = data_t'(copy_q.vq_ref) <<< RefShift;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    unique case (op_out)
-      OpKiD:   next_d_q <= sat_integ(product_t'(snap_d_q) + product);
-      OpKpD:   prop_d_q <= sat_data(round_shift(product, 12));
-      OpFfD:   ff_d_q <= copy_q.decouple ? sat_data(-round_shift(product, DataFracW)) : '0;
-      OpKiQ:   next_q_q <= sat_integ(product_t'(snap_q_q) + product);
-      OpKpQ:   prop_q_q <= sat_data(round_shift(product, 12));
-      OpFfQ: begin
-        ff_q_q <= copy_q.decouple ?
-            sat_data(round_shift(product + (product_t'(wpsi_q) <<< DataFracW), DataFracW)) : '0;
-      end
-      default: ;
-    endcase
-
-    if (state_q == StControl && step_q == ControlSumD) begin
-      u_d_q <= u_d;
-    end
-    if (state_q == StControl && step_q == ControlClampD) begin
-      vd_q           <= vd;
-      vd_magnitude_q <= beyond_d ? limit_whole : VoltW'(u_d_magnitude);
-      beyond_d_q     <= beyond_d;
-      hold_d_q       <= held(u_d_q, limit_whole, error_d_q);
-    end
-    if (state_q == StControl && step_q == ControlSumQ) begin
-      u_q_q <= u_q;
-    end
-  end
-
-  // ==========================================================================
-  // Square root of the q limit
-  // ==========================================================================
-
-  logic [VoltW-1:0] limit_q;
-  logic [RadicandW-1:0] radicand;
-  data_t vq;
-  logic hold_q;
-
-  // A d axis beyond its limit leaves no room for q
-  assign radicand = beyond_d_q ? '0 : product[RadicandW-1:0] + RadicandW'(fraction_term_q);
-
-  tks_foc_isqrt #(
-      .ROOT_W(VoltW)
-  ) u_isqrt (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .start_i   (op_out == OpRadicand),
-      .radicand_i(radicand),
-      .done_o    (root_done),
-      .root_o    (limit_q)
+  tks_foc_pi #(
+      .PRODUCT_W(ProductW)
+  ) u_pi (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg_i),
+      .running_i     (running_i),
+      .mode_i        (mode_i),
+      .start_i       (start),
+      .park_i        (park_take),
+      .sum_d_i       (state_q == StControl && step_q == ControlSumD),
+      .clamp_d_i     (state_q == StControl && step_q == ControlClampD),
+      .sum_q_i       (state_q == StControl && step_q == ControlSumQ),
+      .root_wait_i   (state_q == StRoot),
+      .product_i     (product),
+      .limit_i       (op_out == OpLimit),
+      .cross_i       (op_out == OpCross),
+      .square_i      (op_out == OpSquare),
+      .ki_d_i        (op_out == OpKiD),
+      .kp_d_i        (op_out == OpKpD),
+      .ki_q_i        (op_out == OpKiQ),
+      .kp_q_i        (op_out == OpKpQ),
+      .radicand_i    (op_out == OpRadicand),
+      .id_i          (rot_x_i),
+      .iq_i          (rot_y_i),
+      .limit_whole_i (limit_whole),
+      .ff_d_i        (ff_d_q),
+      .ff_q_i        (ff_q_q),
+      .error_d_o     (error_d),
+      .error_q_o     (error_q),
+      .vd_o          (vd),
+      .vd_magnitude_o(vd_magnitude),
+      .vq_o          (vq),
+      .root_done_o   (root_done)
   );
-
-  assign vq     = clamp(u_q_q, limit_q);
-  assign hold_q = held(u_q_q, limit_q, error_q_q);
-
-  // ==========================================================================
-  // Integrators
-  // ==========================================================================
-
-  logic write_back;
-
-  assign write_back = state_q == StRoot && root_done && current && integ_live;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      integ_d_q <= '0;
-      integ_q_q <= '0;
-    end else if (!integ_live) begin
-      integ_d_q <= '0;
-      integ_q_q <= '0;
-    end else if (write_back) begin
-      if (!hold_d_q) begin
-        integ_d_q <= next_d_q;
-      end
-      if (!hold_q) begin
-        integ_q_q <= next_q_q;
-      end
-    end
-  end
 
   // ==========================================================================
   // Rotator requests
@@ -760,7 +599,7 @@ module tks_foc_loop
       rot_y_q     <= sat_data(round_shift(product, ClarkeShift));
       rot_angle_q <= -theta_scaled;
     end else if (inverse_issue) begin
-      rot_x_q     <= vd_q;
+      rot_x_q     <= vd;
       rot_y_q     <= vq;
       rot_angle_q <= theta_adv_q;
     end
@@ -829,7 +668,7 @@ module tks_foc_loop
       iq_value_q <= register_value(rot_y_i);
     end
     if (state_q == StControl && step_q == ControlRadicand) begin
-      vd_value_q <= register_value(vd_q);
+      vd_value_q <= register_value(vd);
     end
     if (inverse_take) begin
       vq_value_q <= register_value(rot_y_q);
@@ -848,11 +687,7 @@ module tks_foc_loop
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{cfg_i.enable, cfg_i.mode, cfg_i.three_phase, cfg_i.safe_state,
-                           cfg_i.irq_trip_en, cfg_i.irq_event_en, cfg_i.deadtime,
-                           cfg_i.sample_timeout, cfg_i.trip_filter,
-                           cfg_i.offset_a, cfg_i.offset_b, cfg_i.offset_c, cfg_i.oc_limit,
-                           cfg_i.sum_limit, cfg_i.vdc_min, cfg_i.vdc_max, token_i.vdc};
+  assign unused_inputs = ^token_i.vdc;
 
   // ==========================================================================
   // Assertions
