@@ -1,5 +1,5 @@
 # =============================================================================
-# tks_foc_pwm.sby : carrier, compare load and minimum pulse, PERIOD_W 4, unbounded
+# tks_foc_pwm.sby : carrier, compare load, trigger and pulse, PERIOD_W 4, unbounded
 # =============================================================================
 
 [options]

@@ -1,5 +1,5 @@
 // ============================================================================
-// tks_foc_pwm_formal.sv : carrier, compare load and minimum pulse harness
+// tks_foc_pwm_formal.sv : carrier, compare load, trigger and pulse harness
 // ============================================================================
 
 module tks_foc_pwm_formal
@@ -18,7 +18,7 @@ module tks_foc_pwm_formal
 
   // Stretches are counted up to a few carrier periods
   localparam int unsigned StretchW = PERIOD_W + 2;
-  localparam int unsigned SinceW = PERIOD_W + 1;
+  localparam int unsigned TrigCountW = 2;
 
   logic                     take;
   logic                     active_valid;
@@ -57,11 +57,11 @@ module tks_foc_pwm_formal
 
   // Reset in the first cycle only. MIN_PULSE is stopped-only, so it is held.
   // Every pending set obeys the minimum pulse rule for its own PERIOD, and
-  // every PERIOD fits the carrier and is at least 2 x MIN_PULSE.
-  logic                             init_q = 1'b1;
-  logic [   TimeW-1:0]              min_pulse_q;
-  logic [ NumLegs-1:0][PeriodW-1:0] pending_compare;
-  logic [PERIOD_W-1:0]              period;
+  // every PERIOD fits the carrier and is at least 2 x MIN_PULSE. The
+  // registers and every pending set keep the trigger delay below their PERIOD.
+  logic                            init_q = 1'b1;
+  logic [  TimeW-1:0]              min_pulse_q;
+  logic [NumLegs-1:0][PeriodW-1:0] pending_compare;
 
   assign pending_compare = {pending_i.cmp_c, pending_i.cmp_b, pending_i.cmp_a};
 
@@ -77,9 +77,10 @@ module tks_foc_pwm_formal
     end
     assume (cfg_i.mode inside {ModeCurrent, ModeVoltage, ModeDuty});
     assume (cfg_i.period != '0 && cfg_i.period < PeriodW'(1 << PERIOD_W));
-    assume (cfg_i.trig_delay < PeriodW'(period));
+    assume (cfg_i.trig_delay < cfg_i.period);
     assume (pending_i.period < PeriodW'(1 << PERIOD_W));
     assume (pending_i.period != '0);
+    assume (pending_i.trig_delay < pending_i.period);
     assume (pending_i.period >= 2 * PeriodW'(cfg_i.min_pulse));
     for (int leg = 0; leg < NumLegs; leg++) begin
       assume (pending_compare[leg] <= pending_i.period);
@@ -99,14 +100,13 @@ module tks_foc_pwm_formal
   logic [PERIOD_W-1:0] phase_q;
   logic [PERIOD_W-1:0] period_q;
   logic                double_q;
+  logic [PERIOD_W-1:0] delay_q;
   logic                half_end;
   logic                valley_next;
   logic                update_point;
   logic                update_next;
   logic [PERIOD_W-1:0] count;
-  logic [  SinceW-1:0] since_q;
 
-  assign period       = period_q;
   assign count        = up_q ? phase_q : period_q - phase_q;
   assign half_end     = PeriodW'(phase_q) + 1 >= PeriodW'(period_q);
   assign valley_next  = !up_q && half_end;
@@ -140,7 +140,7 @@ module tks_foc_pwm_formal
       phase_q       <= '0;
       period_q      <= PeriodReset[PERIOD_W-1:0];
       double_q      <= 1'b0;
-      since_q       <= '0;
+      delay_q       <= TrigDelayReset[PERIOD_W-1:0];
       stopped_q     <= 1'b1;
       mode_q        <= ModeCurrent;
       valid_q       <= 1'b0;
@@ -150,15 +150,18 @@ module tks_foc_pwm_formal
     end else begin
       phase_q <= half_end ? '0 : phase_q + PERIOD_W'(1);
       up_q    <= half_end ? !up_q : up_q;
-      since_q <= update_next ? '0 : (since_q == '1 ? since_q : since_q + SinceW'(1));
       if (valley_next) begin
         if (!run) begin
           period_q <= cfg_i.period[PERIOD_W-1:0];
           double_q <= cfg_i.double_update;
+          delay_q  <= cfg_i.trig_delay[PERIOD_W-1:0];
         end else if (load) begin
           period_q <= pending_i.period[PERIOD_W-1:0];
           double_q <= pending_i.double_update;
         end
+      end
+      if (load) begin
+        delay_q <= pending_i.trig_delay[PERIOD_W-1:0];
       end
       if (tripped_i || (run && update_next && !cfg_i.enable)) begin
         stopped_q <= 1'b1;
@@ -232,7 +235,7 @@ module tks_foc_pwm_formal
       reference_q      <= reference;
       leg_req_q        <= leg_req;
       tripped_q        <= tripped_i;
-      trig_q           <= run && since_q == SinceW'(cfg_i.trig_delay);
+      trig_q           <= run && (up_q || double_q) && phase_q == delay_q;
       late_q           <= run && update_next && busy_i;
       past_q           <= 1'b1;
       pending_q        <= pending_i;
@@ -250,6 +253,50 @@ module tks_foc_pwm_formal
   end
 
   // ==========================================================================
+  // Triggers per half-period
+  // ==========================================================================
+
+  // A trigger on adc_trig_o in cycle t belongs to cycle t - 1, so the
+  // half-period of cycle t - 1 is kept for one cycle: whether an update point
+  // started it and whether the block ran through it. trig_count_q counts its
+  // triggers seen before cycle t, and a phase of 0 in cycle t shows that it
+  // ended in t - 1.
+  logic                  update_half;
+  logic                  last_update_half_q;
+  logic                  last_run_q;
+  logic                  half_done;
+  logic                  run_half;
+  logic                  run_half_q;
+  logic [TrigCountW-1:0] trig_count_q;
+  logic [TrigCountW-1:0] trig_total;
+  logic [  PERIOD_W-1:0] last_period_q;
+  logic [  PERIOD_W-1:0] last_delay_q;
+
+  // DOUBLE changes only at a valley, so it holds for a whole half-period
+  assign update_half = up_q || double_q;
+  assign run_half    = run && (phase_q == '0 || run_half_q);
+  assign trig_total  = trig_count_q + TrigCountW'(adc_trig);
+  assign half_done   = past_q && phase_q == '0;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      last_update_half_q <= 1'b0;
+      last_run_q         <= 1'b0;
+      run_half_q         <= 1'b0;
+      trig_count_q       <= '0;
+      last_period_q      <= '0;
+      last_delay_q       <= '0;
+    end else begin
+      last_update_half_q <= update_half;
+      last_run_q         <= run;
+      run_half_q         <= run_half;
+      trig_count_q       <= phase_q == '0 ? '0 : trig_total;
+      last_period_q      <= period_q;
+      last_delay_q       <= delay_q;
+    end
+  end
+
+  // ==========================================================================
   // Properties
   // ==========================================================================
 
@@ -260,6 +307,7 @@ module tks_foc_pwm_formal
       assert (u_dut.down_q == !up_q);
       assert (u_dut.period_q == period_q);
       assert (u_dut.double_q == double_q);
+      assert (u_dut.trig_delay_q == delay_q);
       assert (running == run);
       assert (state == (tripped_i ? StateTripped : stopped_q ? StateStopped : StateRunning));
       assert (mode == mode_q);
@@ -287,6 +335,21 @@ module tks_foc_pwm_formal
       assert (adc_trig == trig_q);
       assert (late == late_q);
 
+      // The delay in effect lies below the PERIOD in effect
+      assert (delay_q < period_q);
+      assert (u_dut.trig_delay_q < u_dut.period_q);
+
+      // A trigger only while RUNNING in a half-period that an update point
+      // started, at most one in each, and exactly one where the block ran
+      // through the whole half-period
+      if (adc_trig) begin
+        assert (past_q && last_run_q && last_update_half_q);
+      end
+      assert (trig_total <= TrigCountW'(1));
+      if (half_done && last_update_half_q && run_half_q) begin
+        assert (trig_total == TrigCountW'(1));
+      end
+
       // Every stretch of a leg reference ended by another request is at
       // least MIN_PULSE long, unless a trip turned the reference off
       for (int leg = 0; leg < NumLegs; leg++) begin
@@ -300,7 +363,9 @@ module tks_foc_pwm_formal
       cover (past_q && take_q && up_q && phase_q == '0 && period_q != PeriodReset[PERIOD_W-1:0]);
       cover (past_q && leg_req_q[0] == LegHigh && leg_req[0] == LegLow &&
              stretch_q[0] == StretchW'(cfg_i.min_pulse) && cfg_i.min_pulse == TimeW'(3));
-      cover (adc_trig && double_q && !up_q && cfg_i.trig_delay == PeriodW'(2));
+      cover (adc_trig && double_q && !up_q && delay_q == PERIOD_W'(2));
+      cover (past_q && take_q && !up_q && phase_q == '0 && delay_q != last_delay_q);
+      cover (past_q && take_q && up_q && phase_q == '0 && delay_q >= last_period_q);
       cover (late && running);
     end
   end

@@ -285,6 +285,32 @@ module tks_foc_pwm
                 leg_req_q[leg] != LegOff && leg_req_d[leg] != leg_req_q[leg] && !tripped_i
                 |-> stretch_q[leg] >= cfg_i.min_pulse)
   end
+
+  // Trigger of the current half-period so far, and whether the block has been
+  // RUNNING in every cycle of it
+  logic half_end;
+  logic half_trig_q;
+  logic half_running_q;
+
+  assign half_end = valley_next || peak_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      half_trig_q    <= 1'b0;
+      half_running_q <= 1'b1;
+    end else if (half_end) begin
+      half_trig_q    <= 1'b0;
+      half_running_q <= 1'b1;
+    end else begin
+      half_trig_q    <= half_trig_q || (running && trig_point);
+      half_running_q <= half_running_q && running;
+    end
+  end
+
+  `TKS_ASSERT(a_trig_once, clk_i, rst_ni, !(half_trig_q && running && trig_point))
+  `TKS_ASSERT(
+      a_trig_each_update, clk_i, rst_ni,
+      half_end && (!down_q || double_q) && half_running_q && running |-> half_trig_q || trig_point)
 `endif
 
 endmodule
