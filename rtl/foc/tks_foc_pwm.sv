@@ -222,6 +222,7 @@ module tks_foc_pwm
     active_o.cmp_c         = PeriodW'(compare_q[2]);
     active_o.period        = PeriodW'(period_q);
     active_o.double_update = double_q;
+    active_o.trig_delay    = PeriodW'(trig_delay_q);
   end
 
   assign take_o         = take;
