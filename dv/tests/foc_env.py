@@ -108,6 +108,7 @@ REGISTERS = {
     "CMP_B":          (0x0BC, "RO",   "",   0),
     "CMP_C":          (0x0C0, "RO",   "",   0),
     "CMP_PERIOD":     (0x0C4, "RO",   "",   None),
+    "CMP_TRIG_DELAY": (0x0C8, "RO",   "",   0),
     "COUNT_UPDATES":  (0x0D0, "WC",   "",   0),
     "COUNT_LATE":     (0x0D4, "WC",   "",   0),
     "COUNT_DROPPED":  (0x0D8, "WC",   "",   0),
@@ -115,21 +116,22 @@ REGISTERS = {
 
 # register: {field: (lsb, width)}
 FIELDS = {
-    "HWCFG":      {"ADC_W": (0, 5)},
-    "CTRL":       {"ENABLE": (0, 1), "MODE": (1, 2), "DOUBLE": (3, 1), "THREE_PHASE": (4, 1),
-                   "DECOUPLE": (5, 1), "SAFE_STATE": (6, 2), "IE_TRIP": (8, 1),
-                   "IE_EVENTS": (9, 4)},
-    "LOCK":       {"LOCK": (0, 1)},
-    "STATUS":     {"STATE": (0, 2), "MODE": (2, 2), "BUSY": (4, 1), "TRIP_N": (5, 1),
-                   "ACTIVE": (6, 1), "PENDING": (7, 1)},
-    "TRIP":       {"CAUSES": (0, 8), "FIRST": (8, 3)},
-    "EVENTS":     {"STRAY": (0, 1), "OVERRUN": (1, 1), "LATE": (2, 1), "UPDATE": (3, 1)},
-    "PERIOD":     {"PERIOD": (0, 16)},
-    "DEADTIME":   {"DEADTIME": (0, 12)},
-    "MIN_PULSE":  {"MIN_PULSE": (0, 12)},
-    "IREF":       {"ID_REF": (0, 16), "IQ_REF": (16, 16)},
-    "VREF":       {"VD_REF": (0, 16), "VQ_REF": (16, 16)},
-    "CMP_PERIOD": {"PERIOD": (0, 16), "DOUBLE": (16, 1)},
+    "HWCFG":          {"ADC_W": (0, 5)},
+    "CTRL":           {"ENABLE": (0, 1), "MODE": (1, 2), "DOUBLE": (3, 1), "THREE_PHASE": (4, 1),
+                       "DECOUPLE": (5, 1), "SAFE_STATE": (6, 2), "IE_TRIP": (8, 1),
+                       "IE_EVENTS": (9, 4)},
+    "LOCK":           {"LOCK": (0, 1)},
+    "STATUS":         {"STATE": (0, 2), "MODE": (2, 2), "BUSY": (4, 1), "TRIP_N": (5, 1),
+                       "ACTIVE": (6, 1), "PENDING": (7, 1)},
+    "TRIP":           {"CAUSES": (0, 8), "FIRST": (8, 3)},
+    "EVENTS":         {"STRAY": (0, 1), "OVERRUN": (1, 1), "LATE": (2, 1), "UPDATE": (3, 1)},
+    "PERIOD":         {"PERIOD": (0, 16)},
+    "DEADTIME":       {"DEADTIME": (0, 12)},
+    "MIN_PULSE":      {"MIN_PULSE": (0, 12)},
+    "IREF":           {"ID_REF": (0, 16), "IQ_REF": (16, 16)},
+    "VREF":           {"VD_REF": (0, 16), "VQ_REF": (16, 16)},
+    "CMP_PERIOD":     {"PERIOD": (0, 16), "DOUBLE": (16, 1)},
+    "CMP_TRIG_DELAY": {"TRIG_DELAY": (0, 16)},
 }
 
 MODE = {"CURRENT": 0, "VOLTAGE": 1, "DUTY": 2}
@@ -803,10 +805,14 @@ def build_model(env, latency=cycle_model.LATENCY_MAX, values=None, registers=Non
     return model
 
 
+COMPARE_READS = ("CMP_A", "CMP_B", "CMP_C", "CMP_PERIOD", "CMP_TRIG_DELAY")
+
+
 def check_model(env, result, first=0, last=None, trig=True, state=True, accesses=True,
                 label=""):
-    """Compare gates, adc_trig_o, state_o, PSLVERR of writes and TRIP reads of
-    cycles first to last (from the latest reset) with a model result."""
+    """Compare gates, adc_trig_o, state_o, PSLVERR of writes, and reads of TRIP
+    and of the active set and carrier, of cycles first to last (from the
+    latest reset) with a model result."""
     base = env.reset_cycle
     last = len(result.high) - 1 if last is None else min(last, len(result.high) - 1)
     env.compare_gates(result.high[first:], result.low[first:], base + first, base + last,
@@ -836,6 +842,11 @@ def check_model(env, result, first=0, last=None, trig=True, state=True, accesses
                 if access.error or observed != expected:
                     errors.append(f"TRIP read {access.data:#x} in cycle {cycle}, model "
                                   f"{expected:#x}")
+            elif not access.write and access.register in COMPARE_READS:
+                expected = result.register(access.register, cycle)
+                if expected is not None and (access.error or access.data != expected):
+                    errors.append(f"{access.register} read {access.data:#x} in cycle {cycle}, "
+                                  f"model {expected:#x}")
     if errors:
         raise TestbenchError(f"{label} " + "\n".join(errors[:10]))
 
@@ -902,11 +913,12 @@ async def settle(env):
     await FallingEdge(env.dut.clk_i)
 
 
-async def check_run(env, label="", first=0, values=None, **options):
+async def check_run(env, label="", first=0, values=None, latency=cycle_model.LATENCY_MAX,
+                    **options):
     """Run the cycle model over everything since the reset and compare it;
     returns the model result."""
     await settle(env)
-    model = build_model(env, values=values)
+    model = build_model(env, latency=latency, values=values)
     result = model.run(env.cycle - env.reset_cycle)
     check_model(env, result, first=first, last=env.cycle - env.reset_cycle - 1, label=label,
                 **options)

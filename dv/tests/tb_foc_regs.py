@@ -19,13 +19,13 @@ STOPPED, RUNNING, TRIPPED = 0, 1, 2
 RESET_PERIOD = 16650
 
 READ_ONLY = ["ID", "HWCFG", "STATUS", "TRIP", "ID_MEAS", "IQ_MEAS", "VD_CMD", "VQ_CMD", "VDC",
-             "THETA", "CMP_A", "CMP_B", "CMP_C", "CMP_PERIOD"]
+             "THETA", "CMP_A", "CMP_B", "CMP_C", "CMP_PERIOD", "CMP_TRIG_DELAY"]
 LOCKED = {"PERIOD": 1000, "DEADTIME": 50, "MIN_PULSE": 100, "SAMPLE_TIMEOUT": 500,
           "TRIP_FILTER": 8, "OC_LIMIT": 1000, "SUM_LIMIT": 100, "VDC_MIN": 10, "VDC_MAX": 4000}
 STOPPED_ONLY = {name: value for name, value in LOCKED.items() if name != "PERIOD"}
 UNLOCKED = {"TRIG_DELAY": 5, "KP_D": 0x1234, "OFFSET_A": 0xFFF0, "IREF": 0x1000_2000,
             "ADVANCE": 0x1000, "MOD_LIMIT": 30000}
-UNMAPPED = [0x038, 0x03C, 0x04C, 0x098, 0x09C, 0x0C8, 0x0CC, 0x0DC, 0x0E0, 0x100, 0x800, 0xFFC]
+UNMAPPED = [0x038, 0x03C, 0x04C, 0x098, 0x09C, 0x0CC, 0x0DC, 0x0E0, 0x100, 0x800, 0xFFC]
 MISALIGNED = [0x009, 0x00A, 0x00B, 0x061, 0x0D2]
 
 
@@ -166,6 +166,35 @@ async def read_only_and_unmapped(dut):
     checker.check(len(bad) == 0, f"PRDATA nonzero outside an error-free read in {len(bad)} "
                                  f"cycles, first {first + bad[0] if len(bad) else 0}")
     checker.check(np.count_nonzero(allowed & (data != 0)) > 0, "no read returned data")
+    checker.done()
+
+
+@cocotb.test()
+async def carrier_registers(dut):
+    """A STOPPED valley takes PERIOD and TRIG_DELAY into the carrier, which
+    CMP_PERIOD and CMP_TRIG_DELAY show, and neither takes a write."""
+    env = FocEnv(dut, seed=9)
+    await env.start()
+    checker = Checker(env)
+    period = 400
+
+    # From reset the first valley is 2 x 16650 cycles after the first cycle
+    await env.write_reg("PERIOD", period)
+    first = env.reset_cycle + 2 * RESET_PERIOD
+    shown = 0
+    for delay, valley in ((123, first), (period - 1, first + 2 * period)):
+        await env.write_reg("TRIG_DELAY", delay)
+        before = await env.read_at("CMP_TRIG_DELAY", valley - 3)
+        after = await env.read_at("CMP_TRIG_DELAY", valley)
+        checker.check((before.data, after.data) == (shown, delay),
+                      f"CMP_TRIG_DELAY reads {before.data} and {after.data} in cycles v - 3 "
+                      f"and v of the STOPPED valley v = {valley}, expected {shown} and {delay}")
+        data = await env.read_reg("CMP_PERIOD")
+        checker.check(data == period, f"CMP_PERIOD reads {data} after the valley of cycle "
+                                      f"{valley}, expected {period}")
+        for name in ("CMP_TRIG_DELAY", "CMP_PERIOD"):
+            await expect_refused(env, checker, name, 0x1_0055, label="carrier, ")
+        shown = delay
     checker.done()
 
 

@@ -1,5 +1,5 @@
 # =============================================================================
-# tb_foc_trigger.py : tks_foc ADC trigger across PERIOD and DOUBLE changes
+# tb_foc_trigger.py : tks_foc ADC trigger rule and its corner cases
 # =============================================================================
 
 import os
@@ -13,14 +13,21 @@ from cocotb.triggers import FallingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from foc_env import (RUN_STATE, FocEnv, TestbenchError, build_model, check_model,  # noqa: E402
-                     ctrl, field_get, settle, setup_duty, wait_trigger)
-from tb_foc_regs import wait_state  # noqa: E402
+from foc_env import (CAUSES, CLEAR_KEY, RUN_STATE, SOFTWARE_TRIP_KEY, FocEnv,  # noqa: E402
+                     TestbenchError, build_model, check_model, ctrl, field_get, settle,
+                     setup_duty, wait_trigger)
+from model.foc import update_model as um  # noqa: E402
+from tb_foc_budget import busy_latency, status_after_sets  # noqa: E402
+from tb_foc_regs import Checker, wait_state  # noqa: E402
+from tb_foc_update import RESET_VALUES as UPDATE_RESET  # noqa: E402
+from tb_foc_update import (Stimulus, compare_words, config_of, expected_words,  # noqa: E402
+                           pack_pair)
 
 SEED = int(os.environ.get("TKS_FOC_SEED", "1"))
 
 STOPPED = RUN_STATE["STOPPED"]
 RUNNING = RUN_STATE["RUNNING"]
+TRIPPED = RUN_STATE["TRIPPED"]
 
 DEADTIME = 10
 MIN_PULSE = 20
@@ -40,9 +47,6 @@ LATENCY_MAX = 128
 
 # Longest update interval of the stimulus, twice over
 TRIGGER_WAIT = 2 * 2 * 2500
-
-# Not yet in the environment's register map
-CMP_TRIG_DELAY = 0x0C8
 
 
 # -----------------------------------------------------------------------------
@@ -217,7 +221,7 @@ async def triggers(env, count, limit=TRIGGER_WAIT):
     for _ in range(count):
         await wait_trigger(env, limit)
         await env.read("CMP_PERIOD")
-        await env.read(CMP_TRIG_DELAY)
+        await env.read("CMP_TRIG_DELAY")
 
 
 def coming_points(env, cycles):
@@ -312,7 +316,7 @@ def check_carrier_registers(env, rule, steps):
         period, double, delay = (int(value) for value in rule.carrier[cycle])
         if access.register == "CMP_PERIOD":
             name, expected = "CMP_PERIOD", period | (double << 16)
-        elif access.register == CMP_TRIG_DELAY:
+        elif access.register == "CMP_TRIG_DELAY":
             name, expected = "CMP_TRIG_DELAY", delay
         else:
             continue
@@ -526,3 +530,623 @@ async def test_trigger_period_changes(dut):
         for error in errors[:60]:
             env.log.error(error)
         raise TestbenchError(f"{len(errors)} checks failed, first: {errors[0]}")
+
+
+# =============================================================================
+# Corner cases of the trigger rule
+# =============================================================================
+
+# ADC conversion time of the corner tests, trigger to sample set
+CONVERSION = 20
+
+TIMEOUT_BIT = 1 << CAUSES["SAMPLE_TIMEOUT"]
+SOFTWARE_BIT = 1 << CAUSES["SOFTWARE"]
+STOP_WAIT = 4 * RESET["PERIOD"]
+
+
+# -----------------------------------------------------------------------------
+# Shared steps
+# -----------------------------------------------------------------------------
+
+async def start_block(env, period, double, delay, conversion=CONVERSION):
+    """Program a STOPPED block for DUTY mode and enable it, with the ADC
+    answering after the conversion time; returns the valley at which it runs."""
+    env.adc.delay = conversion
+    await env.write_reg("TRIG_DELAY", 0)
+    await setup_duty(env, period=period, deadtime=DEADTIME, min_pulse=MIN_PULSE, duty=DUTY,
+                     double=double, trig_delay=delay)
+    return await wait_state(env, RUNNING, STOP_WAIT) - env.reset_cycle
+
+
+async def stop_block(env, double):
+    await env.write_reg("CTRL", running(double, enable=0))
+    return await wait_state(env, STOPPED, STOP_WAIT) - env.reset_cycle
+
+
+async def trigger_at(env, limit=TRIGGER_WAIT):
+    """Cycle of the next trigger, from the reset."""
+    return await wait_trigger(env, limit) - env.reset_cycle
+
+
+async def put_at(env, register, value, cycle):
+    await put(env, register, value, cycle + env.reset_cycle)
+
+
+async def read_at(env, register, cycle):
+    """Data of a read whose access phase is the given cycle, from the reset."""
+    access = await env.read_at(register, cycle + env.reset_cycle)
+    if access.error:
+        raise TestbenchError(f"read of {register} refused in cycle {cycle}")
+    return access.data
+
+
+async def until(env, cycle):
+    await env.until(cycle + env.reset_cycle)
+
+
+async def clear_counters(env):
+    await env.write_reg("COUNT_DROPPED", 0)
+    await env.write_reg("EVENTS", 0xF)
+
+
+def seen_triggers(env, first, last):
+    base = env.reset_cycle
+    return [cycle - base for cycle in env.gates.trigger_cycles(base + first, base + last)]
+
+
+def first_in_state(env, state, first, last):
+    """First cycle from first to last with state_o in the given state, or None."""
+    trace = env.state.trace(first + env.reset_cycle, last + env.reset_cycle)
+    hits = np.nonzero(trace == state)[0]
+    return first + int(hits[0]) if len(hits) else None
+
+
+def carrier_word(period, double):
+    return period | (double << 16)
+
+
+def one_trigger_per_point(env, result, cycles):
+    """Every update point u with the block RUNNING from u to u + PERIOD - 1
+    has exactly one trigger in cycles u + 1 to u + PERIOD, at u + d + 1."""
+    observed = np.zeros(cycles + 1, dtype=bool)
+    for cycle in seen_triggers(env, 0, cycles - 1):
+        observed[cycle] = True
+    errors = []
+    checked = 0
+    for point in result.update_points:
+        if point >= cycles:
+            continue
+        period = result.carrier[point][0]
+        if point + period >= cycles or not np.all(result.state[point:point + period] == RUNNING):
+            continue
+        checked += 1
+        inside = [int(cycle) for cycle in np.nonzero(observed[point + 1:point + period + 1])[0]
+                  + point + 1]
+        expected = point + result.delay[point] + 1
+        if inside != [expected]:
+            errors.append(f"update point {point}: triggers in cycles {inside}, expected "
+                          f"[{expected}] (delay {result.delay[point]}, PERIOD {period})")
+    env.log.info(f"{checked} update points checked for one trigger each")
+    if not checked:
+        errors.append("no update point ran for a whole half-period")
+    return errors
+
+
+async def model_findings(env, latency=LATENCY_MAX, values=None):
+    """Failures of the cycle model checks over the whole run, and its result."""
+    await settle(env)
+    cycles = env.since_reset
+    result = build_model(env, latency=latency, values=values).run(cycles)
+    errors = []
+    try:
+        check_model(env, result, last=cycles - 1, label="cycle model:")
+    except TestbenchError as error:
+        errors.append(str(error))
+    try:
+        env.check_never_both_on()
+    except TestbenchError as error:
+        errors.append(str(error))
+    errors += one_trigger_per_point(env, result, cycles)
+    return result, errors
+
+
+async def finish(env, checker, run, bench=None):
+    """Run the stimulus, then the model checks, whether or not it completed."""
+    try:
+        await run
+    except AssertionError as error:
+        checker.check(False, f"stimulus stopped in cycle {env.since_reset}: {error}")
+    options = {}
+    if bench is not None:
+        options = {"latency": bench.latency or LATENCY_MAX, "values": bench.values}
+    _, errors = await model_findings(env, **options)
+    for error in errors[:40]:
+        checker.check(False, error)
+    checker.done()
+
+
+# -----------------------------------------------------------------------------
+# TRIG_DELAY lowered while RUNNING
+# -----------------------------------------------------------------------------
+
+LOWER_PERIOD = 1000
+LOWER_CONVERSIONS = (200, 20)
+
+
+async def show_delay(env, checker, value, label):
+    """Write TRIG_DELAY after a trigger and wait for three more, by which the
+    set copied after the write has been loaded."""
+    await trigger_at(env)
+    await env.write_reg("TRIG_DELAY", value)
+    for _ in range(3):
+        await trigger_at(env)
+    data = await env.read_reg("CMP_TRIG_DELAY")
+    checker.check(data == value, f"{label}: CMP_TRIG_DELAY reads {data} three triggers after "
+                                 f"the write, expected {value}")
+
+
+async def lowered_round(env, checker, conversion):
+    label = f"conversion time {conversion}"
+    top = LOWER_PERIOD - 1
+    interval = LOWER_PERIOD
+    step = interval - conversion
+    await start_block(env, LOWER_PERIOD, 1, top, conversion)
+    await trigger_at(env)
+
+    # Steps of exactly the largest size allowed
+    value = top
+    while value:
+        value = max(value - step, 0)
+        await show_delay(env, checker, value, f"{label}, lowered to {value}")
+    await show_delay(env, checker, top, f"{label}, raised to {top}")
+    trip = await env.read_reg("TRIP")
+    checker.check(trip == 0, f"{label}: TRIP {trip:#x} after steps within the rule")
+
+    # One cycle more than the rule allows
+    value = top - step - 1
+    previous = await trigger_at(env)
+    await env.write_reg("TRIG_DELAY", value)
+    tripped = await wait_state(env, TRIPPED, 3 * interval) - env.reset_cycle
+
+    # The set of the trigger in cycle previous carries the write. It is
+    # loaded at the first point after it is complete, whose trigger then
+    # comes conversion - 1 cycles after the one before it.
+    point = previous - top - 1
+    while point - 1 < previous + conversion + LATENCY_MAX:
+        point += interval
+    before = point - interval + top + 1
+    trigger = point + value + 1
+    seen = seen_triggers(env, previous, tripped)
+    expected = sorted({previous, before, trigger})
+    checker.check(seen == expected, f"{label}, lowered by {step + 1}: triggers {seen}, "
+                                    f"expected {expected}")
+    checker.check(tripped == trigger + 2, f"{label}, lowered by {step + 1}: TRIPPED from "
+                                          f"cycle {tripped}, expected {trigger + 2}")
+    causes, first = await env.trip_cause()
+    checker.check((causes, first) == (TIMEOUT_BIT, CAUSES["SAMPLE_TIMEOUT"]),
+                  f"{label}, lowered by {step + 1}: TRIP causes {causes:#x} first {first}")
+    await env.write_reg("TRIP_CLEAR", CLEAR_KEY)
+    await env.wait_cycles(conversion)
+
+
+async def lowered_stimulus(env, checker):
+    for conversion in LOWER_CONVERSIONS:
+        await lowered_round(env, checker, conversion)
+
+
+@cocotb.test()
+async def test_trigger_delay_lowered(dut):
+    env = FocEnv(dut, seed=SEED * 1000 + 32)
+    await env.start()
+    checker = Checker(env)
+    await finish(env, checker, lowered_stimulus(env, checker))
+
+
+# -----------------------------------------------------------------------------
+# Stop at a valley with a set pending
+# -----------------------------------------------------------------------------
+
+STOP_PERIOD = 1000
+STOP_DELAY = 300
+SET_PERIOD = 1400
+SET_DELAY = 700
+AGAIN_PERIOD = 900
+AGAIN_DELAY = 250
+
+# DOUBLE and the cycle of the ENABLE clear before the peak (None: after the copy)
+STOP_ROUNDS = ((0, None), (1, 1), (1, 2))
+
+
+async def stop_round(env, checker, double, lead):
+    label = (f"DOUBLE {double}, ENABLE cleared "
+             + ("after the copy" if lead is None else f"in cycle p - {lead} of a peak p"))
+    start = await start_block(env, STOP_PERIOD, double, STOP_DELAY)
+    span = 2 * STOP_PERIOD
+
+    # A trigger of a valley, so that with DOUBLE a peak comes next
+    while True:
+        trigger = await trigger_at(env)
+        point = trigger - STOP_DELAY - 1
+        if (point - start) % span == 0:
+            break
+    arrival = trigger + CONVERSION
+    peak = point + STOP_PERIOD
+    valley = point + span
+
+    # PERIOD and TRIG_DELAY in the copy, so the set carries both
+    await put_at(env, "PERIOD", SET_PERIOD, arrival - 4)
+    await put_at(env, "TRIG_DELAY", SET_DELAY, arrival + 1)
+    if lead is None:
+        clear_at, stop = arrival + 10, valley
+    else:
+        clear_at, stop = peak - lead, (peak if lead >= 2 else valley)
+    loaded = stop == valley
+    old = (carrier_word(STOP_PERIOD, double), STOP_DELAY)
+    new = (carrier_word(SET_PERIOD, double), SET_DELAY) if loaded else old
+
+    # Carrier registers on both sides of the stop
+    steps = [(clear_at, "CTRL", None), (stop - 10, "CMP_PERIOD", old[0]),
+             (stop - 6, "CMP_TRIG_DELAY", old[1]), (stop + 2, "CMP_PERIOD", new[0]),
+             (stop + 6, "CMP_TRIG_DELAY", new[1]), (stop + 10, "CMP_A", 0)]
+    for cycle, register, expected in sorted(steps):
+        if register == "CTRL":
+            await put_at(env, "CTRL", running(double, enable=0), cycle)
+            continue
+        data = await read_at(env, register, cycle)
+        checker.check(data == expected, f"{label}: {register} reads {data:#x} in cycle "
+                                        f"{cycle - stop:+d} of the stop, expected {expected:#x}")
+    status = await env.read_reg("STATUS")
+    checker.check(status & 0xC3 == STOPPED, f"{label}: STATUS {status:#x} after the stop, "
+                                            f"expected STOPPED with no set")
+    stopped = first_in_state(env, STOPPED, point, stop + 10)
+    checker.check(stopped == stop, f"{label}: STOPPED from cycle {stopped}, expected {stop}")
+
+    # New registers for the restart, at the next valley of the carrier
+    await env.write_reg("TRIG_DELAY", AGAIN_DELAY)
+    await env.write_reg("PERIOD", AGAIN_PERIOD)
+    again = stop + (2 * SET_PERIOD if loaded else STOP_PERIOD)
+    data = await read_at(env, "CMP_PERIOD", again - 6)
+    checker.check(data == new[0], f"{label}: CMP_PERIOD reads {data:#x} before the next "
+                                  f"valley, expected {new[0]:#x}")
+    await put_at(env, "CTRL", running(double), again - 2)
+    restarted = await wait_state(env, RUNNING, 3 * SET_PERIOD) - env.reset_cycle
+    checker.check(restarted == again, f"{label}: RUNNING again from cycle {restarted}, "
+                                      f"expected the valley {again}")
+    for cycle, register, expected in ((again + 2, "CMP_PERIOD",
+                                       carrier_word(AGAIN_PERIOD, double)),
+                                      (again + 6, "CMP_TRIG_DELAY", AGAIN_DELAY)):
+        data = await read_at(env, register, cycle)
+        checker.check(data == expected, f"{label}: {register} reads {data:#x} after the "
+                                        f"restart, expected {expected:#x}")
+    first = await trigger_at(env)
+    checker.check(first == again + AGAIN_DELAY + 1, f"{label}: first trigger after the restart "
+                                                    f"in cycle {first}, expected "
+                                                    f"{again + AGAIN_DELAY + 1}")
+    for _ in range(2):
+        await trigger_at(env)
+    await stop_block(env, double)
+
+
+async def stop_stimulus(env, checker):
+    for double, lead in STOP_ROUNDS:
+        await stop_round(env, checker, double, lead)
+
+
+@cocotb.test()
+async def test_stop_at_valley_with_set(dut):
+    env = FocEnv(dut, seed=SEED * 1000 + 33)
+    await env.start()
+    checker = Checker(env)
+    await finish(env, checker, stop_stimulus(env, checker))
+
+
+# -----------------------------------------------------------------------------
+# Writes at the starting valley
+# -----------------------------------------------------------------------------
+
+CUTOFF_PERIOD = 800
+CUTOFF_DELAY = 100
+CUTOFF_CASES = [("TRIG_DELAY", 500, -2), ("TRIG_DELAY", 500, -1), ("TRIG_DELAY", 500, 0),
+                ("PERIOD", 1200, -2), ("PERIOD", 1200, -1), ("PERIOD", 1200, 0)]
+
+
+async def cutoff_case(env, checker, register, value, offset):
+    label = f"{register} {value} written in cycle v {offset:+d} of the starting valley v"
+    env.adc.delay = CONVERSION
+    await env.write_reg("TRIG_DELAY", CUTOFF_DELAY)
+    await setup_duty(env, period=CUTOFF_PERIOD, deadtime=DEADTIME, min_pulse=MIN_PULSE,
+                     duty=DUTY, double=True, trig_delay=CUTOFF_DELAY, enable=False)
+    valley = await next_valley(env, 40) - env.reset_cycle
+    await put_at(env, "CTRL", running(1), valley - 8)
+    await put_at(env, register, value, valley + offset)
+
+    # The valley uses writes up to cycle v - 2
+    used = offset <= -2
+    period = value if register == "PERIOD" and used else CUTOFF_PERIOD
+    delay = value if register == "TRIG_DELAY" and used else CUTOFF_DELAY
+    words = {"CMP_PERIOD": carrier_word(period, 1), "CMP_TRIG_DELAY": delay}
+    for cycle, name in ((valley + 3, "CMP_PERIOD"), (valley + 7, "CMP_TRIG_DELAY")):
+        data = await read_at(env, name, cycle)
+        checker.check(data == words[name], f"{label}: {name} reads {data:#x} at the valley, "
+                                           f"expected {words[name]:#x}")
+    first = await trigger_at(env)
+    started = first_in_state(env, RUNNING, valley - 2, first)
+    checker.check(started == valley, f"{label}: RUNNING from cycle {started}, expected {valley}")
+    checker.check(first == valley + delay + 1, f"{label}: first trigger in cycle {first}, "
+                                               f"expected {valley + delay + 1}")
+
+    # Later writes come with the first set
+    for _ in range(3):
+        await trigger_at(env)
+    period = value if register == "PERIOD" else CUTOFF_PERIOD
+    delay = value if register == "TRIG_DELAY" else CUTOFF_DELAY
+    words = {"CMP_PERIOD": carrier_word(period, 1), "CMP_TRIG_DELAY": delay}
+    for name, expected in words.items():
+        data = await env.read_reg(name)
+        checker.check(data == expected, f"{label}: {name} reads {data:#x} three triggers "
+                                        f"later, expected {expected:#x}")
+    await stop_block(env, 1)
+
+
+async def cutoff_stimulus(env, checker):
+    for case in CUTOFF_CASES:
+        await cutoff_case(env, checker, *case)
+
+
+@cocotb.test()
+async def test_trigger_write_cutoff(dut):
+    env = FocEnv(dut, seed=SEED * 1000 + 34)
+    await env.start()
+    checker = Checker(env)
+    await finish(env, checker, cutoff_stimulus(env, checker))
+
+
+# -----------------------------------------------------------------------------
+# Trigger in the first cycle after RUNNING
+# -----------------------------------------------------------------------------
+
+LEAVE_PERIOD = 512
+LEAVE_DELAY = LEAVE_PERIOD - 1
+
+
+async def check_quiet_restart(env, checker, label):
+    """Restart and let three triggers pass with no trip and no dropped set."""
+    await clear_counters(env)
+    await env.write_reg("CTRL", running(1))
+    start = await wait_state(env, RUNNING, STOP_WAIT) - env.reset_cycle
+    for _ in range(3):
+        await trigger_at(env)
+    await env.wait_cycles(CONVERSION + 4)
+    trip = await env.read_reg("TRIP")
+    dropped = await env.read_reg("COUNT_DROPPED")
+    checker.check((trip, dropped) == (0, 0), f"{label}: TRIP {trip:#x} and COUNT_DROPPED "
+                                             f"{dropped} after the restart")
+    return start
+
+
+async def check_stray(env, checker, expected, label):
+    dropped = await env.read_reg("COUNT_DROPPED")
+    events = await env.read_reg("EVENTS")
+    checker.check(dropped == expected and field_get("EVENTS", events, "STRAY") == expected,
+                  f"{label}: COUNT_DROPPED {dropped}, EVENTS {events:#x}, expected "
+                  f"{expected} STRAY set")
+
+
+async def leave_stimulus(env, checker):
+    span = 2 * LEAVE_PERIOD
+    start = await start_block(env, LEAVE_PERIOD, 1, LEAVE_DELAY)
+    for _ in range(2):
+        await trigger_at(env)
+    await clear_counters(env)
+
+    # ENABLE cleared so that the block stops at a peak, where the trigger of
+    # the valley before it shows
+    label = "stop at a peak"
+    valley = start + span * -(-(env.since_reset + 40 - start) // span)
+    peak = valley + LEAVE_PERIOD
+    await put_at(env, "CTRL", running(1, enable=0), peak - 2)
+    await until(env, peak + CONVERSION + 8)
+    seen = seen_triggers(env, valley + 1, env.since_reset - 1)
+    checker.check(seen == [peak], f"{label}: triggers {seen}, expected [{peak}]")
+    stopped = first_in_state(env, STOPPED, valley, env.since_reset - 1)
+    checker.check(stopped == peak, f"{label}: STOPPED from cycle {stopped}, expected {peak}")
+    await check_stray(env, checker, 1, label)
+    trip = await env.read_reg("TRIP")
+    checker.check(trip == 0, f"{label}: TRIP {trip:#x}")
+    await env.wait_cycles(CONVERSION)
+    start = await check_quiet_restart(env, checker, label)
+
+    # Software trips in cycles u + d - 1 and u + d of a point u
+    for lead in (-1, 0):
+        label = f"software trip in cycle u + d {lead:+d}"
+        await clear_counters(env)
+        point = start + LEAVE_PERIOD * -(-(env.since_reset + 40 - start) // LEAVE_PERIOD)
+        write = point + LEAVE_DELAY + lead
+        await put_at(env, "TRIP_CLEAR", SOFTWARE_TRIP_KEY, write)
+        await until(env, point + LEAVE_DELAY + 1 + CONVERSION + 8)
+        trigger = point + LEAVE_DELAY + 1
+        expected = [trigger] if lead == 0 else []
+        seen = seen_triggers(env, point + 1, env.since_reset - 1)
+        checker.check(seen == expected, f"{label}: triggers {seen}, expected {expected}")
+        tripped = first_in_state(env, TRIPPED, point, env.since_reset - 1)
+        checker.check(tripped == write + 1, f"{label}: TRIPPED from cycle {tripped}, expected "
+                                            f"{write + 1}")
+        await check_stray(env, checker, 1 if lead == 0 else 0, label)
+        causes, first = await env.trip_cause()
+        checker.check((causes, first) == (SOFTWARE_BIT, CAUSES["SOFTWARE"]),
+                      f"{label}: TRIP causes {causes:#x} first {first}")
+        await env.write_reg("TRIP_CLEAR", CLEAR_KEY)
+        await env.wait_cycles(CONVERSION)
+        start = await check_quiet_restart(env, checker, label)
+
+
+@cocotb.test()
+async def test_trigger_after_leaving_running(dut):
+    env = FocEnv(dut, seed=SEED * 1000 + 35)
+    await env.start()
+    checker = Checker(env)
+    await finish(env, checker, leave_stimulus(env, checker))
+
+
+# -----------------------------------------------------------------------------
+# Restart after a trip with an update in flight
+# -----------------------------------------------------------------------------
+
+RESTART_PERIOD = 600
+RESTART_DELAY = 40
+RESTART_CTRL = ctrl(ENABLE=1, MODE="CURRENT", DOUBLE=1, DECOUPLE=1)
+RESTART_REGISTERS = {
+    "MIN_PULSE": 20, "PERIOD": RESTART_PERIOD, "TRIG_DELAY": RESTART_DELAY,
+    "KP_D": 0x2400, "KI_D": 0x0500, "KP_Q": 0x1C00, "KI_Q": 0x0380,
+    "IREF": pack_pair(0x0900, -0x0C00), "VREF": 0,
+    "LD": 0x0600, "LQ": 0x0900, "PSI": 0x0400, "ADVANCE": 0x1800, "MOD_LIMIT": 37837,
+}
+RESULT_NAMES = ("ID_MEAS", "IQ_MEAS", "VD_CMD", "VQ_CMD", "VDC", "THETA")
+ACTIVE_NAMES = ("CMP_A", "CMP_B", "CMP_C", "CMP_PERIOD", "CMP_TRIG_DELAY")
+
+
+class RestartBench:
+    """Sample sets of the run and the update model's result of each."""
+
+    def __init__(self, env):
+        self.env = env
+        self.registers = dict(UPDATE_RESET)
+        self.registers.update(RESTART_REGISTERS)
+        self.registers["CTRL"] = RESTART_CTRL
+        self.config = config_of(self.registers)
+        rng = np.random.default_rng([SEED, 36, env.adc_w])
+        self.stimulus = Stimulus(env.adc_w, 0, rng)
+        self.integrators = um.Integrators()
+        self.values = {}
+        self.latency = None
+
+    def sample(self, index, trigger):
+        return self.stimulus.sample_set(self.registers)
+
+    def update(self, arrival):
+        """Model result of the set of the given cycle, chained on the integrators."""
+        sets = [item for item in self.env.adc.sets
+                if item.cycle == arrival + self.env.reset_cycle and item.kind == "answer"]
+        if len(sets) != 1:
+            raise TestbenchError(f"{len(sets)} sample sets in cycle {arrival}")
+        driven = sets[0].sample
+        samples = um.SampleSet(ia=driven.ia, ib=driven.ib, ic=driven.ic, vdc=driven.vdc,
+                               theta=driven.theta, omega=driven.omega)
+        result = um.update(self.env.adc_w, samples, self.config, self.integrators)
+        self.integrators = result.integrators
+        self.values[arrival] = (result.cmp_a, result.cmp_b, result.cmp_c)
+        return result
+
+    async def program(self):
+        env = self.env
+        env.adc.delay = CONVERSION
+        env.adc.values = self.sample
+        await env.write_reg("DEADTIME", DEADTIME)
+        for name, value in RESTART_REGISTERS.items():
+            await env.write_reg(name, value)
+        await env.write_reg("CTRL", RESTART_CTRL)
+        return await wait_state(env, RUNNING, STOP_WAIT) - env.reset_cycle
+
+    async def check_results(self, checker, result, updates, label):
+        expected = expected_words(result)
+        for name in RESULT_NAMES:
+            data = await self.env.read_reg(name)
+            checker.check(data == expected[name], f"{label}: {name} {data:#x}, expected "
+                                                  f"{expected[name]:#x}")
+        count = await self.env.read_reg("COUNT_UPDATES")
+        checker.check(count == updates, f"{label}: COUNT_UPDATES {count}, expected {updates}")
+
+    async def check_active(self, checker, result, point, label):
+        """CMP registers read just after the point that loads the set."""
+        expected = compare_words((result.cmp_a, result.cmp_b, result.cmp_c, result.period,
+                                  result.double))
+        expected["CMP_TRIG_DELAY"] = RESTART_DELAY
+        for index, name in enumerate(ACTIVE_NAMES):
+            data = await read_at(self.env, name, point + 2 + 4 * index)
+            checker.check(data == expected[name], f"{label}: {name} {data:#x} after the load, "
+                                                  f"expected {expected[name]:#x}")
+
+
+def trip_offsets(latency):
+    """Offsets after the sample set, spread over the whole update in flight."""
+    return sorted(set(range(1, latency, 9)) | {2, 3, latency - 2, latency - 1, latency})
+
+
+async def checked_updates(env, bench, checker, label):
+    """The first two updates after a start, with the integrators cleared and
+    COUNT_UPDATES cleared before the first; returns their results."""
+    await env.write_reg("COUNT_UPDATES", 0)
+    bench.integrators = um.Integrators()
+    results = []
+    for index in range(2):
+        trigger = await trigger_at(env)
+        arrival = trigger + CONVERSION
+        await until(env, arrival + bench.latency + 2)
+        result = bench.update(arrival)
+        results.append(result)
+        await bench.check_results(checker, result, index + 1, f"{label}, update {index + 1}")
+        point = trigger - RESTART_DELAY - 1 + RESTART_PERIOD
+        await bench.check_active(checker, result, point, f"{label}, update {index + 1}")
+    return results
+
+
+async def restart_round(env, bench, checker, start, offset):
+    latency = bench.latency
+    label = f"trip in cycle a + {offset}"
+    results = await checked_updates(env, bench, checker, label)
+
+    # The third update is cut by a software trip
+    trigger = await trigger_at(env)
+    arrival = trigger + CONVERSION
+    await put_at(env, "TRIP_CLEAR", SOFTWARE_TRIP_KEY, arrival + offset)
+    leave = arrival + offset + 1
+    await until(env, arrival + max(offset, latency) + 4)
+    cut = bench.update(arrival)
+    finished = offset >= latency
+    await bench.check_results(checker, cut if finished else results[-1], 3 if finished else 2,
+                              f"{label}, after the trip")
+    status = await env.read_reg("STATUS")
+    checker.check(status & 0xD3 == TRIPPED, f"{label}: STATUS {status:#x} after the trip, "
+                                            f"expected TRIPPED, not BUSY, no set")
+    for name in ("CMP_A", "CMP_B", "CMP_C"):
+        data = await env.read_reg(name)
+        checker.check(data == 0, f"{label}: {name} {data} after the trip")
+    tripped = first_in_state(env, TRIPPED, trigger, env.since_reset - 1)
+    checker.check(tripped == leave, f"{label}: TRIPPED from cycle {tripped}, expected {leave}")
+
+    # Clear, let the conversion time pass, and restart at the first valley allowed
+    await env.write_reg("TRIP_CLEAR", CLEAR_KEY)
+    span = 2 * RESTART_PERIOD
+    earliest = max(leave + CONVERSION, env.since_reset + 6)
+    valley = start + span * -(-(earliest - start) // span)
+    await put_at(env, "CTRL", RESTART_CTRL, valley - 2)
+    restarted = await wait_state(env, RUNNING, 2 * span) - env.reset_cycle
+    checker.check(restarted == valley, f"{label}: RUNNING again from cycle {restarted}, "
+                                       f"expected {valley}")
+    return valley
+
+
+async def restart_stimulus(env, bench, checker):
+    # Update latency from STATUS.BUSY, then a fresh start
+    env.adc.delay = CONVERSION
+    await start_block(env, RESTART_PERIOD, 1, RESTART_DELAY)
+    bench.latency = busy_latency(await status_after_sets(env, CONVERSION, count=2))
+    if bench.latency is None or not LATENCY_MIN <= bench.latency <= LATENCY_MAX:
+        raise TestbenchError(f"update latency {bench.latency} from STATUS.BUSY")
+    env.log.info(f"update latency {bench.latency}, trips at a + "
+                 f"{trip_offsets(bench.latency)}")
+    await env.reset()
+
+    start = await bench.program()
+    for offset in trip_offsets(bench.latency):
+        start = await restart_round(env, bench, checker, start, offset)
+    await checked_updates(env, bench, checker, "after the last restart")
+
+
+@cocotb.test()
+async def test_restart_after_trip(dut):
+    env = FocEnv(dut, seed=SEED * 1000 + 36)
+    await env.start()
+    checker = Checker(env)
+    bench = RestartBench(env)
+    await finish(env, checker, restart_stimulus(env, bench, checker), bench)

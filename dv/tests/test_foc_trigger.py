@@ -1,5 +1,5 @@
 # =============================================================================
-# test_foc_trigger.py : pytest entry for the tks_foc trigger test
+# test_foc_trigger.py : pytest entry for the tks_foc trigger tests
 # =============================================================================
 
 import sys
@@ -17,7 +17,7 @@ def build_name(width):
     return f"foc_w{width}"
 
 
-def test_trigger_period_changes():
+def run_case(testcase, folder):
     name = build_name(WIDTH)
     tks_sim.run(
         toplevel="tks_foc",
@@ -26,7 +26,31 @@ def test_trigger_period_changes():
         test_module="tb_foc_trigger",
         build_name=name,
         parameters={"ADC_W": WIDTH},
-        testcase="test_trigger_period_changes",
+        testcase=testcase,
         seed=0xF0C7,
-        test_dir=tks_sim.BUILD_ROOT / name / "tb_foc_trigger",
+        test_dir=tks_sim.BUILD_ROOT / name / folder,
     )
+
+
+def test_trigger_period_changes():
+    run_case("test_trigger_period_changes", "tb_foc_trigger")
+
+
+def test_trigger_delay_lowered():
+    run_case("test_trigger_delay_lowered", "tb_foc_trigger_lowered")
+
+
+def test_stop_at_valley_with_set():
+    run_case("test_stop_at_valley_with_set", "tb_foc_trigger_stop")
+
+
+def test_trigger_write_cutoff():
+    run_case("test_trigger_write_cutoff", "tb_foc_trigger_cutoff")
+
+
+def test_trigger_after_leaving_running():
+    run_case("test_trigger_after_leaving_running", "tb_foc_trigger_leave")
+
+
+def test_restart_after_trip():
+    run_case("test_restart_after_trip", "tb_foc_trigger_restart")

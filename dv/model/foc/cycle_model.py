@@ -37,6 +37,8 @@ POSITION = 6
 SOFTWARE = 7
 SENSE_CAUSES = (OVERCURRENT, PHASE_SUM, VDC_HIGH, VDC_LOW, SAMPLE_TIMEOUT, POSITION)
 
+COMPARE_NAMES = ("CMP_A", "CMP_B", "CMP_C")
+
 CLEAR_KEY = 0x5AFE_C1EA
 SOFTWARE_TRIP_KEY = 0xA5A5_0FF0
 LATENCY_MAX = 128
@@ -169,6 +171,23 @@ class Result:
     causes: list = field(default_factory=list)
     write_errors: dict = field(default_factory=dict)
     update_points: list = field(default_factory=list)
+
+    def register(self, name, cycle):
+        """Value that a read of a compare or carrier register returns in a
+        cycle, or None where the model does not know the compare values."""
+        if name == "CMP_PERIOD":
+            period, double = self.carrier[cycle]
+            return period | (double << 16)
+        if name == "CMP_TRIG_DELAY":
+            return self.delay[cycle]
+        if name in COMPARE_NAMES:
+            active = self.active[cycle]
+            if active is None:
+                return 0
+            if active.values is None:
+                return None
+            return active.values[COMPARE_NAMES.index(name)]
+        return None
 
 
 # -----------------------------------------------------------------------------
@@ -434,8 +453,10 @@ class CycleModel:
                         updates.append(in_flight)
 
             # A trigger starts a conversion, and one while another is pending
-            # times out at once without restarting the older count
-            if trig[t]:
+            # times out at once without restarting the older count. A trigger
+            # that shows in the first cycle after RUNNING starts nothing,
+            # because leaving RUNNING abandons the sample path.
+            if trig[t] and state == RUNNING:
                 if conversion is not None:
                     immediate_timeout.add(t + 1)
                 else:
@@ -464,7 +485,8 @@ class CycleModel:
                 if state == TRIPPED:
                     next_state = STOPPED
 
-            # Carrier and update point of cycle t + 1
+            # Carrier and update point of cycle t + 1. regs holds the writes
+            # completed by cycle t - 1, so a write in cycle u - 1 or u misses u.
             next_phase = phase + 1
             valley = next_phase == 2 * carrier_period
             peak = next_phase == carrier_period
@@ -485,6 +507,8 @@ class CycleModel:
                         if valley or fits:
                             loaded = pending
                             pending = None
+                    # A point that stops the block on a clear ENABLE still loads
+                    # the set, and its compare values are dropped with the active set
                     if loaded is not None:
                         active = loaded
                         loaded.loaded = t + 1
