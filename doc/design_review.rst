@@ -332,10 +332,11 @@ Review of the FOC Current Controller Plan
 =========================================
 
 The plan of the field-oriented current controller was given, with the
-requirements alone, to a reviewer who had no part in it. The five findings
-below were checked against the plan and the plan was changed. Test names refer
-to the cocotb tests in dv/tests/tb_foc_*.py and dv/unit/foc, the pytest items
-in dv/unit/foc/test_foc_model_accuracy.py and the SymbiYosys jobs in
+requirements alone, to a reviewer who had no part in it. The five findings F1
+to F5 below were checked against the plan and the plan was changed. F6 was
+found after the first synthesis and went through the same review. Test names
+refer to the cocotb tests in dv/tests/tb_foc_*.py and dv/unit/foc, the pytest
+items in dv/unit/foc/test_foc_model_accuracy.py and the SymbiYosys jobs in
 formal/foc/.
 
 == =============================================== ======== ============================================ ==============================================
@@ -364,9 +365,16 @@ F4 DOUBLE, PERIOD 400, SAMPLE_TIMEOUT 1000, and    High     The time-out counts 
    the last compare values at a frozen angle                the checks run on dropped sets too           test_overcurrent_in_stray_set
 F5 With 18-bit voltages and a 16-bit advanced      High     24-bit datapath from Clarke to the compare   test_current_accuracy, test_compare_accuracy
    angle, one voltage LSB is one compare count at           values, rotator X and Y of 27 bits with 20   (20,000 points at each shipped ADC_W, worst
-   PERIOD 65535 and the rounded advance moves a             micro-rotations, a 20-bit advanced angle     error and every miss printed), test_rotator,
-   compare value by up to 1.8 counts, so neither            with a 26-bit residual, and register values  test_rotator_random_gaps (one vector per
-   accuracy figure can be met                               rounded to 18 bits                           cycle), run_updates (RTL equal to the model)
+   PERIOD 65535 and the rounded advance moves a             micro-rotations, a 20-bit advanced angle     error and every miss printed),
+   compare value by up to 1.8 counts, so neither            with a 26-bit residual, and register values  test_rotator_random_gaps, run_updates (RTL
+   accuracy figure can be met                               rounded to 18 bits                           equal to the model)
+F6 The plan's rotator took one vector per cycle.   High     An iterative rotator with one micro-rotation `make synth BLOCK=foc` (cells below 40,000,
+   An update sends it two vectors, the second only          per cycle and the same micro-rotation        no negative slack), test_rotator_back_to_back
+   after the PI and the limit, so the 20-stage              sequence, rounding, saturation and 20-cycle  (20,000 vectors, each as soon as the rotator
+   pipeline was busy for 2 of every 128 or more             latency, so its results and the update       is ready), test_rotator_flush, run_updates,
+   cycles and held 16,502 of the block's 49,009             schedule are unchanged. It takes a vector    budget_update_latency, test_current_accuracy,
+   cells, against a budget of 40,000                        only when ready, and leaving RUNNING drops   test_compare_accuracy
+                                                            the vector in flight
 == =============================================== ======== ============================================ ==============================================
 
 Changes During the FOC Design
@@ -391,4 +399,26 @@ D3 A trip_ni glitch shorter than a cycle is never  Medium   The release of the c
    seen by the synchronizer, so a release on the            trip_ni to pass a reset synchronizer of its  tks_foc_trip
    synchronized level alone could meet the                  own
    asynchronous clear's recovery time
+D4 PERIOD raised from 1000 to 2000 and TRIG_DELAY  Medium   The update copies TRIG_DELAY with PERIOD and test_trigger_period_changes (PERIOD raised
+   raised to 1500 right after. The carrier runs             DOUBLE, the pending set carries it, and the  and lowered with TRIG_DELAY written before and
+   at 1000 until the valley that loads the new              carrier takes it at every update point that  after, DOUBLE on and off, one trigger per
+   set, so the register delay lies beyond its               loads a set, so the delay in effect always   update point), formal job tks_foc_pwm
+   PERIOD and that update point gets no trigger             lies below the carrier's PERIOD
+D5 PERIOD 256 with DOUBLE, TRIG_DELAY lowered      Medium   The block cannot know the ADC's conversion   test_trigger_delay_lowered (steps within and
+   from 255 to 0 while RUNNING, ADC conversion              time, so the datasheet asks software to      beyond the rule, SAMPLE_TIMEOUT only beyond
+   time 20 cycles. The point that loads the new             lower the delay in steps no larger than the  it), test_trigger_period_changes
+   delay triggers one cycle after the last                  update interval less that time, and
+   trigger, while its conversion is pending, so             CMP_TRIG_DELAY shows the delay in effect
+   SAMPLE_TIMEOUT trips
+D6 The rules left open which PERIOD the carrier    Low      The datasheet states that a stopping valley  test_stop_at_valley_with_set,
+   takes at a valley where the block stops with             still loads the set, that a write used at u  test_trigger_write_cutoff,
+   a set pending, the last write cycle used at an           completes by u - 2, that a trigger decided   test_trigger_after_leaving_running
+   update point, and whether a trigger can show             in the last RUNNING cycle shows in the next
+   after the block leaves RUNNING                           one, and when a set copied between two
+                                                            writes carries which
+D7 Trip, clear and ENABLE written back to back     Low      Software waits at least the ADC's            test_restart_after_trip (fastest restart with
+   just before a valley while a conversion is               conversion time before the restart valley.   a vector in the rotator, next update equal to
+   pending. The set converted before the trip               Leaving RUNNING drops the rotator's vector   the model)
+   answers the first trigger of the new run                 in flight, so a fast restart cannot meet an
+                                                            old vector there
 == =============================================== ======== ============================================ ==============================================
