@@ -13,9 +13,10 @@ from pathlib import Path
 from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
 
+from gls_watch import SUMMARY
+
 REPO = Path(__file__).resolve().parents[2]
 SEED = 12345
-SUMMARY = "gls_summary.json"
 
 
 @dataclass

@@ -2,21 +2,17 @@
 # tb_gls_foc.py : foc gate-level run through both modes and a trip
 # =============================================================================
 
-import hashlib
-import json
-
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
-from cocotb.utils import get_sim_time
+from cocotb.triggers import ClockCycles, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 
 from foc_env import CAUSES, CLEAR_KEY, HALF_PS, RUN_STATE, FocEnv
+from gls_watch import OutputWatch, write_summary
 from tb_foc_budget import next_trigger
 from tb_foc_modes import MODES, ModeBench
 from tb_foc_regs import software_trip, wait_state
 
 SEED = 0x0F0C
-SUMMARY = "gls_summary.json"
 TRIGGERS_PER_MODE = 5
 SETTLE_CYCLES = 200
 FINAL_REGISTERS = ("STATUS", "TRIP", "EVENTS", "COUNT_UPDATES", "COUNT_LATE", "COUNT_DROPPED")
@@ -27,7 +23,7 @@ CONTROL_OUTPUTS = ("pwm_high_o", "pwm_low_o", "adc_trig_o", "irq_o", "state_o", 
 
 
 # -----------------------------------------------------------------------------
-# Environment and output watch
+# Environment
 # -----------------------------------------------------------------------------
 
 class GateLevelEnv(FocEnv):
@@ -65,61 +61,6 @@ class GateLevelEnv(FocEnv):
         await self.release_reset()
 
 
-class OutputWatch:
-    """Control outputs known at every clk_i edge after reset, and a per-cycle trace."""
-
-    def __init__(self, dut):
-        self.dut = dut
-        self.controls = [(name, getattr(dut, name)) for name in CONTROL_OUTPUTS]
-        self.edges = 0
-        self.checks = 0
-        self.release_edge = None
-        self.unknown_in_reset = {}
-        self.unknown = []
-        self.trace = []
-        self.tasks = [cocotb.start_soon(self._edges()), cocotb.start_soon(self._trace())]
-
-    async def _edges(self):
-        clock = self.dut.clk_i
-        while True:
-            await clock.value_change
-            await ReadOnly()
-            rising = clock.value == 1
-            if rising:
-                self.edges += 1
-            if self.dut.rst_ni.value == 1 and rising and self.release_edge is None:
-                self.release_edge = self.edges
-            for name, handle in self.controls:
-                if handle.value.is_resolvable:
-                    continue
-                if self.release_edge is None:
-                    self.unknown_in_reset[name] = self.edges
-                else:
-                    self.unknown.append((get_sim_time("ps"), name, str(handle.value)))
-            if self.release_edge is not None:
-                self.checks += 1
-
-    async def _trace(self):
-        dut = self.dut
-        while True:
-            await FallingEdge(dut.clk_i)
-            await ReadOnly()
-            if self.release_edge is None:
-                continue
-            entry = [str(handle.value) for _, handle in self.controls]
-            if dut.psel_i.value == 1 and dut.penable_i.value == 1 and \
-                    dut.pready_o.value == 1 and dut.pwrite_i.value == 0:
-                entry.append(str(dut.prdata_o.value))
-            self.trace.append(" ".join(entry))
-
-    def stop(self):
-        for task in self.tasks:
-            task.cancel()
-        assert self.release_edge is not None, "rst_ni never rose"
-        assert not self.unknown, f"{len(self.unknown)} unknown control output samples after " \
-            f"reset, first {self.unknown[0]}"
-
-
 # -----------------------------------------------------------------------------
 # Test
 # -----------------------------------------------------------------------------
@@ -128,10 +69,9 @@ class OutputWatch:
 async def test_gate_level_modes_and_trip(dut):
     """DUTY and then CURRENT updates answered by the ADC, a software trip and its clear."""
     env = GateLevelEnv(dut, seed=SEED)
-    watch = OutputWatch(dut)
+    watch = OutputWatch(dut, CONTROL_OUTPUTS)
     await env.start()
-    unknown = [name for name, handle in watch.controls if not handle.value.is_resolvable]
-    assert not unknown, f"control outputs unknown after reset: {unknown}"
+    watch.check_known()
 
     # Updates in DUTY mode, then in CURRENT mode
     bench = ModeBench(env)
@@ -179,28 +119,15 @@ async def test_gate_level_modes_and_trip(dut):
     checker.done()
 
     watch.stop()
-    trace = watch.trace
-    summary = {
+    summary = write_summary(watch, {
         "seed": SEED,
-        "cycles": watch.edges,
-        "cycles_after_reset": watch.edges - watch.release_edge,
-        "checked_edges": watch.checks,
-        "unknown_after_reset": len(watch.unknown),
-        "unknown_in_reset": watch.unknown_in_reset,
-        "control_outputs": list(CONTROL_OUTPUTS),
         "updates_checked": checked,
         "triggers": list(env.adc.triggers),
         "sets": [[driven.cycle, driven.kind] for driven in env.adc.sets],
         "accesses": [[str(access.register), int(access.write), access.data, int(access.error),
                       access.cycle] for access in env.accesses],
         "registers": registers,
-        "trace_cycles": len(trace),
-        "trace_digest": hashlib.sha256("\n".join(trace).encode()).hexdigest(),
-        "sim_time_ps": get_sim_time("ps"),
-        "trace": trace,
-    }
-    with open(SUMMARY, "w") as record:
-        json.dump(summary, record, indent=1)
+    })
     dut._log.info("gate-level run: %d cycles, %d after reset, %d edges checked with every "
                   "control output known, updates checked %s, one software trip cleared",
                   summary["cycles"], summary["cycles_after_reset"], watch.checks, checked)

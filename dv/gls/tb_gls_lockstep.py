@@ -2,20 +2,15 @@
 # tb_gls_lockstep.py : lockstep gate-level run with one rollback
 # =============================================================================
 
-import hashlib
-import json
-
 import cocotb
-from cocotb.triggers import FallingEdge, ReadOnly
-from cocotb.utils import get_sim_time
 
+from gls_watch import OutputWatch, write_summary
 from ls_env import GROUP_RETIRE, TRAIL, BusConfig, LockstepEnv
 from model.lockstep import progen
 from model.lockstep.core import DATA_BASE
 
 SEED = 0x6150
 PROGRAM = "smoke"
-SUMMARY = "gls_summary.json"
 
 # Outputs that must be known from the end of reset on
 CONTROL_OUTPUTS = tuple(f"{core}_{name}_o" for core in ("lead", "trail")
@@ -46,74 +41,6 @@ CAUSE_ROLLBACK = 1 << 4
 
 
 # -----------------------------------------------------------------------------
-# Output watch
-# -----------------------------------------------------------------------------
-
-class OutputWatch:
-    """Control outputs known at every clk_i edge after reset, and a per-cycle trace."""
-
-    def __init__(self, dut):
-        self.dut = dut
-        self.controls = [(name, getattr(dut, name)) for name in CONTROL_OUTPUTS]
-        self.levels = [(name, getattr(dut, name)) for name in LEVEL_OUTPUTS]
-        self.payloads = {name: [getattr(dut, field) for field in fields]
-                         for name, fields in PAYLOADS.items()}
-        self.edges = 0
-        self.checks = 0
-        self.release_edge = None
-        self.unknown_in_reset = {}
-        self.unknown = []
-        self.trace = []
-        self.tasks = [cocotb.start_soon(self._edges()), cocotb.start_soon(self._trace())]
-
-    async def _edges(self):
-        clock = self.dut.clk_i
-        while True:
-            await clock.value_change
-            await ReadOnly()
-            rising = clock.value == 1
-            if rising:
-                self.edges += 1
-            in_reset = self.dut.rst_ni.value != 1
-            if not in_reset and rising and self.release_edge is None:
-                self.release_edge = self.edges
-            for name, handle in self.controls:
-                if handle.value.is_resolvable:
-                    continue
-                if self.release_edge is None:
-                    self.unknown_in_reset[name] = self.edges
-                else:
-                    self.unknown.append((get_sim_time("ps"), name, str(handle.value)))
-            if self.release_edge is not None:
-                self.checks += 1
-
-    async def _trace(self):
-        def text(handle):
-            return str(handle.value)
-
-        while True:
-            await FallingEdge(self.dut.clk_i)
-            await ReadOnly()
-            if self.release_edge is None:
-                continue
-            entry = [text(handle) for _, handle in self.controls + self.levels]
-            for name, handle in self.controls:
-                if name in self.payloads and handle.value.is_resolvable and int(handle.value):
-                    entry += [text(field) for field in self.payloads[name]]
-            if self.dut.psel_i.value == 1 and self.dut.penable_i.value == 1 and \
-                    self.dut.pready_o.value == 1 and self.dut.pwrite_i.value == 0:
-                entry.append(text(self.dut.prdata_o))
-            self.trace.append(" ".join(entry))
-
-    def stop(self):
-        for task in self.tasks:
-            task.cancel()
-        assert self.release_edge is not None, "rst_ni never rose"
-        assert not self.unknown, f"{len(self.unknown)} unknown control output samples after " \
-            f"reset, first {self.unknown[0]}"
-
-
-# -----------------------------------------------------------------------------
 # Test
 # -----------------------------------------------------------------------------
 
@@ -122,14 +49,13 @@ async def test_gate_level_rollback(dut):
     """A fault-free program with one INJECT flip, rolled back and run to the end."""
     nstate = 1 << len(dut.lead_retire_index_i)
     program = progen.load_case(PROGRAM, nstate)
-    watch = OutputWatch(dut)
+    watch = OutputWatch(dut, CONTROL_OUTPUTS, LEVEL_OUTPUTS, PAYLOADS)
 
     # The synthesized build keeps the default STATE_RESET of zeros
     env = LockstepEnv(dut, program, seed=SEED, state_reset=[0] * nstate,
                       fetch_bus=BusConfig(0.75, (1, 4)), data_bus=BusConfig(0.75, (1, 4)))
     await env.start()
-    known = [name for name, handle in watch.controls if handle.value.is_resolvable]
-    assert len(known) == len(watch.controls), "control outputs unknown after reset"
+    watch.check_known()
 
     # One flip of a trail retire beat after the last device read of the program
     await env.run(until=lambda env: any(event[1] == DATA_BASE + 8 for event in env.events))
@@ -150,25 +76,12 @@ async def test_gate_level_rollback(dut):
     await env.cycles(4)
     env.stop()
     watch.stop()
-    trace = watch.trace
-    summary = {
+    summary = write_summary(watch, {
         "program": PROGRAM,
-        "cycles": watch.edges,
-        "cycles_after_reset": watch.edges - watch.release_edge,
-        "checked_edges": watch.checks,
-        "unknown_after_reset": len(watch.unknown),
-        "unknown_in_reset": watch.unknown_in_reset,
-        "control_outputs": list(CONTROL_OUTPUTS),
         "rollbacks": result.rollbacks,
         "events": [list(event) for event in result.events],
         "steps": [list(step) for step in result.steps],
         "registers": registers,
-        "trace_cycles": len(trace),
-        "trace_digest": hashlib.sha256("\n".join(trace).encode()).hexdigest(),
-        "sim_time_ps": get_sim_time("ps"),
-        "trace": trace,
-    }
-    with open(SUMMARY, "w") as record:
-        json.dump(summary, record, indent=1)
+    })
     dut._log.info("gate-level run: %d cycles, %d after reset, %d bus events, one rollback",
                   summary["cycles"], summary["cycles_after_reset"], len(result.events))

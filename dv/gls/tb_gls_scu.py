@@ -10,6 +10,7 @@ from cocotb.triggers import ReadOnly
 from cocotb.utils import get_sim_time
 
 import encoder_stim as stim
+from gls_watch import SUMMARY
 from model.scu import regs_model as model
 from model.scu import sample_model as sm
 from safety_probe import LATENCY_RESULTS, LatencyProbe, PinWatch, report_latency
@@ -42,8 +43,6 @@ SAMPLES = 48
 DOOR_BUDGET = 6
 SYSTEM_WRITE_BUDGET = 4
 SAMPLE_BUDGET = 45
-
-SUMMARY = "gls_summary.json"
 
 
 # -----------------------------------------------------------------------------
