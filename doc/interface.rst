@@ -2113,7 +2113,8 @@ FOC Update Sequence
 -------------------
 
 An update runs the steps below on a fixed schedule. Its pending set is
-complete a fixed number of cycles after its sample set arrived, at most 128.
+complete in cycle a + 93 for a sample set that arrived in cycle a, in every
+mode and at every ADC_W, within the budget of 128 cycles.
 The update takes a copy of the registers it uses in cycle a + 2, so a write
 that completes in cycle a + 1 or earlier is used, and it uses the effective
 mode and the integrators of cycle a + 2. The copy covers the gains,
@@ -2292,8 +2293,8 @@ u - 1 becomes the active set, unless its PERIOD or DOUBLE differs from the
 carrier's and u is a peak, in which case it waits for the next valley. At a
 valley the carrier takes the PERIOD and DOUBLE of the set it loads, so compare
 values always run against the PERIOD they were computed for. At every update
-point that loads a set, the carrier takes the set's trigger delay. A pending set is
-replaced by the next complete set if it has not been loaded.
+point that loads a set, the carrier takes the set's trigger delay. A pending
+set is replaced by the next complete set if it has not been loaded.
 
 LATE is set at an update point u when an update is in flight in cycle u - 1,
 so a set completed in the cycle of an update point waits for the following
