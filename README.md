@@ -111,6 +111,13 @@ scripts) come with the machine image. The Python packages are listed in
 dv/requirements.txt. After an RTL edit, `scripts/mutants.py relocate` brings
 the line column of every mutant table up to date.
 
+A layout run holds a lock for its block, so a second `make pnr` of the same
+block refuses to start while the first one or its flow jobs are alive. Every
+call writes summary.txt into the build folder when it ends, also when it
+fails or is stopped, and a new full run keeps the earlier run folder whole
+(BUILD.previous) instead of deleting it. `make pnr SIGNOFF=1` redoes only the
+signoff timing and checks of runs whose flow has finished.
+
 The synthesis and layout summaries (scripts/flow_report.py) read the flow's
 JSON metrics, Yosys `stat -json` and the metrics that the timing scripts
 write through OpenROAD. The coverage summary (scripts/coverage_report.py)
@@ -126,20 +133,21 @@ the same two cores.
 
 | Target   | scu   | lockstep | foc  |
 |----------|-------|----------|------|
-| lint     | 133   | 7        | 4    |
-| elab     | 15    | 8        | 2    |
-| coverage | 1,457 | 286      | 319  |
+| lint     | 133   | 7        | 3    |
+| elab     | 15    | 8        | 1    |
+| coverage | 1,457 | 286      | 343  |
 | latency  | 0.3   | none     | none |
-| formal   | 158   | 116      | 176  |
-| mutants  | 851   | 307      | 398  |
-| Total    | 2,614 | 724      | 899  |
+| formal   | 158   | 116      | 148  |
+| mutants  | 851   | 307      | 284  |
+| Total    | 2,614 | 724      | 779  |
 
-The foc column was measured later, in a clean clone with an empty HOME on two
-cores (taskset, JOBS = 2) while two layout runs used other cores, by one make
-call per target. The block's share is 899 s, about 15 minutes, so CI on two
-cores now takes about 71 minutes in all. .ci/run with all three blocks passed
-in a clean clone with an empty HOME in 2,611 s on eight cores, while a layout
-run used five of them.
+The foc column was measured later, on the current foc RTL, in a clean clone
+with an empty HOME on two cores (taskset, JOBS = 2) with the rest of the
+machine idle, by one make call per target. The block's share is 779 s, about
+13 minutes, so CI on two cores now takes about 69 minutes in all. The same
+calls took 988 s while .ci/run ran on the other six cores. .ci/run with all
+three blocks passed in a clean clone with an empty HOME in 1,915 s on six
+cores (taskset).
 
 ## Measured Results
 
@@ -534,9 +542,10 @@ Controller" part of doc/interface.rst.
 ```
                                  clk_i domain (333 MHz)
   adc_*_i, pos_*_i ──► tks_foc_sense ──token──► tks_foc_loop ◄──► tks_foc_rotate
-       ▲               (trim, checks,           (Clarke, PI,       (pipelined CORDIC,
-       │                time-out)                limit, root,        Park and inverse
-       │                   │ causes              shared multiplier)  Park passes)
+       ▲               (trim, checks,           (Clarke, shared    (iterative CORDIC,
+       │                time-out)                multiplier,        Park and inverse
+       │                   │ causes              tks_foc_pi: PI,    Park passes)
+       │                   │                     limit, root)
   adc_trig_o               ▼                        │
        ▲             tks_foc_trip ◄── trip_ni       ▼
        │             (latch, filter,        tks_foc_modulator (reciprocal,
@@ -559,13 +568,13 @@ Controller" part of doc/interface.rst.
   integrators that keep the whole of Ki x error, a voltage limit with d
   priority and a one-bit-per-cycle square root, and an angle advance scaled by
   the cycles per update.
-- One pipelined CORDIC rotator of 20 micro-rotations that takes a vector per
-  cycle and serves both passes of an update.
+- One iterative CORDIC rotator of 20 micro-rotations, one per cycle, that
+  takes one vector at a time and serves both passes of an update.
 - Min-max modulation normalized by a DC-link reciprocal from a seed table and
   two Newton steps, compare values clamped and held to the minimum pulse.
 - Center-aligned carrier with valley and optional peak updates, compare sets
-  loaded whole with the PERIOD and DOUBLE they were computed for, and an ADC
-  trigger after a programmed delay.
+  loaded whole with the PERIOD, DOUBLE and trigger delay they were computed
+  for, and exactly one ADC trigger after every update point.
 - Dead time on every hand-over of every leg, also into and out of the safe
   states OFF, ASC_LOW and ASC_HIGH, and a hardware trip input that cuts all six
   gates without a clock edge.
@@ -598,19 +607,23 @@ The top-level tests check every update against the model in CURRENT, VOLTAGE
 and DUTY modes, the gates against the cycle model, every trip cause in every
 safe state, trip_ni pulses of 1 to TRIP_FILTER + 4 cycles at random carrier
 phases and with the clock stopped, an ADC that stops answering, over-current
-in dropped sets, PERIOD and DOUBLE changed while running, duty 0, PERIOD and
-values around MIN_PULSE across update points, the register rules, every mode
-change, the rows of the datasheet's table of requests that meet, and resets in
-mid-update, during a dead time and during an active short circuit with an
-access on every port in the first cycle after. The rotator and the dead-band
-unit have testbenches of their own.
+in dropped sets, PERIOD and DOUBLE changed while running, PERIOD, DOUBLE and
+TRIG_DELAY raised and lowered while running with one trigger checked at every
+update point, duty 0, PERIOD and values around MIN_PULSE across update points,
+the register rules, every mode change, the rows of the datasheet's table of
+requests that meet, and resets in mid-update, during a dead time and during an
+active short circuit with an access on every port in the first cycle after.
+The rotator and the dead-band unit have testbenches of their own.
 
 ### Measured Results
 
 The accuracy was measured by `make test` (dv/unit/foc/test_foc_model_accuracy.py)
 on 20,000 random operating points at each shipped ADC_W, against NumPy in
 double precision. The RTL matched the model on every update of the top-level
-update test and on 20,000 vectors of the rotator testbench.
+update test, and the iterative rotator matched it on 20,000 vectors sent back
+to back (one every 19 cycles, each result 20 cycles after its vector), on
+8,000 vectors with random gaps, after 2,000 flushes and on 570 corner vectors
+(dv/unit/foc/test_foc_rotate.py).
 
 | ADC_W | id, iq worst error (LSB of 18 bits) | Compare values in VOLTAGE mode, worst error (counts) | Misses |
 |-------|--------------------------------------|------------------------------------------------------|--------|
@@ -631,44 +644,70 @@ TRIP_FILTER 1, 4 and 16.
 | Gates with the clock stopped                     | off at once           | off                    |
 | Dead time on an uncut hand-over                  | exactly 12            | DEADTIME               |
 
-The closed-loop test (dv/tests/tb_foc_motor.py, `make test`) ran 2,241
-updates over 8.1 electrical turns. The currents stayed within 0.00065 pu of
-the double-precision reference, the steps of the q and d currents overshot by
-at most 0.0012 pu, recovery after voltage-limit saturation and the DC-link
-steps by at most 0.0162 pu, and PERIOD and DOUBLE changed while running moved
-the current by at most 0.006 pu (bounds 0.01 and 0.02 pu).
+These figures were measured again on the iterative rotator and the split loop,
+and none of them moved. The closed-loop test (dv/tests/tb_foc_motor.py, `make
+test`) ran 2,241 updates over 8.1 electrical turns. The currents stayed within
+0.00065 pu of the double-precision reference, the steps of the q and d
+currents overshot by at most 0.0012 pu, recovery after voltage-limit
+saturation and the DC-link steps by at most 0.0162 pu, and PERIOD and DOUBLE
+changed while running moved the current by at most 0.006 pu (bounds 0.01 and
+0.02 pu).
 
-`make coverage BLOCK=foc` measured 95.1 % of the block's RTL lines (1,073 of
-1,128) and 94.3 % of its branches (3,032 of 3,214) with no waiver, and hit all
-19 cover points. `make formal BLOCK=foc` proves, without a depth bound, that
+`make coverage BLOCK=foc` measured 94.6 % of the block's RTL lines (1,112 of
+1,175) and 94.2 % of its branches (2,831 of 3,004) with no waiver, and hit all
+20 cover points. `make formal BLOCK=foc` proves, without a depth bound, that
 the dead-band unit never turns both gates on and keeps at least DEADTIME
 cycles with both off before every turn-on for any request sequence (DEADTIME
 of 12 bits by k-induction, and of 4 bits by pdr), that a latched trip holds
 the safe state until a successful clear and that the gate cut is released only
 under its rule, and that the PWM unit changes its active compare set only at
 update points, as a whole and with its PERIOD and DOUBLE, with every reference
-stretch not ended by a trip at least MIN_PULSE long (PERIOD of 4 bits, pending
-sets assumed to obey the minimum-pulse rule). `make mutants BLOCK=foc` killed
+stretch not ended by a trip at least MIN_PULSE long, and that its trigger
+delay always lies below its PERIOD with exactly one trigger for every update
+point that stays RUNNING through its half-period (PERIOD of 4 bits, pending
+sets assumed to obey the minimum-pulse rule and to keep their trigger delay
+below their PERIOD). `make mutants BLOCK=foc` killed
 21 of the 30 mutants of dv/mutants/foc.tsv with their tests, 7 were proved
 equivalent by the proofs of formal/foc/equiv and 2 are waived with their
 reasons in the table.
 
-`make synth BLOCK=foc` synthesizes the default build hierarchically to 49,009
-cells and 4,759 flops (rotator 16,502, loop with its multiplier and square
-root 15,777, modulator 9,053, registers 4,407). Before placement the worst
-setup slack is +691 ps at WC and +798 ps at BC and the worst hold slack +66 ps
-and +31 ps. The path from trip_ni through the cut flop's clear pin to the gate
-pins is timed, with +691 ps of setup slack against its one-period budget.
+`make synth BLOCK=foc` synthesizes the default build hierarchically to 36,174
+cells and 3,598 flops, below the budget of 40,000 cells. Before placement the
+worst setup slack is +650.8 ps at WC and +798.1 ps at BC and the worst hold
+slack +70.4 ps and +32.3 ps. The path from trip_ni through the cut flop's
+clear pin to the gate pins is timed, with +691.1 ps of setup slack against its
+one-period budget. The cells of each unit are listed below.
 
-`make gls BLOCK=foc` synthesizes the default build flat (42,117 cells) and runs
+| Unit                                              | Cells  |
+|---------------------------------------------------|--------|
+| tks_foc_loop (sequencer, copy, front steps)       | 5,281  |
+| tks_foc_mul (shared multiplier)                   | 4,481  |
+| tks_foc_pi (PI, voltage limit, integrators)       | 5,356  |
+| tks_foc_isqrt (square root)                       | 655    |
+| tks_foc_modulator                                 | 9,147  |
+| tks_foc_regs                                      | 4,512  |
+| tks_foc_rotate                                    | 3,240  |
+| tks_foc_sense                                     | 1,714  |
+| tks_foc_pwm                                       | 986    |
+| tks_foc_deadband, three instances                 | 534    |
+| tks_foc_trip with its synchronizers and AND cells | 266    |
+| Top level                                         | 2      |
+| Total                                             | 36,174 |
+
+The first synthesis, with a rotator pipelined over 20 stages that took one
+vector per cycle, gave 49,009 cells, of which the rotator held 16,502. An
+update sends the rotator only two vectors, so it is now iterative, with one
+micro-rotation per cycle, the same results and the same 20-cycle latency.
+
+`make gls BLOCK=foc` synthesizes the default build flat (32,268 cells) and runs
 one cocotb test on the netlist in Icarus Verilog with the platform's cell
 models, every flop starting from X. The test runs five updates in DUTY mode and
 five in CURRENT mode, each checked against the model, then a software trip and
 its clear. pwm_high_o, pwm_low_o, adc_trig_o, irq_o, state_o, pready_o and
 pslverr_o were known at every one of 85,090 clock edges after reset, and
-already from the first edge in reset. The output trace, every APB access, the
-triggers and the sample sets matched the RTL run of the same test. The whole
-target took 1,445 s.
+already from the first edge in reset. The output trace, every APB access (120),
+the triggers (10) and the sample sets (10) matched the RTL run of the same
+test. The whole target took 990 s.
 
 ### Layout
 
@@ -677,44 +716,28 @@ OpenROAD flow, from syn/foc/config.mk and syn/foc/constraint.sdc, at 333 MHz
 with the WC and BC corners and separate minimum and maximum delays on every
 port. trip_ni is timed to the gate pins as a pin-to-pin path through the clear
 pin of the cut flop, and the target checks that every stage's SDC keeps the
-clear arcs enabled and the trip exceptions. One run has been made, on the RTL
-that is on main but for one cover point, which does not reach synthesis. It
-was stopped once at detailed routing and resumed there with more cores. After
-clock tree synthesis it held 49,862 cells at 45.8 % utilization, with 639 hold
-buffers and no setup violation. After global routing there was no overflow,
-the setup slack was +467 ps and the hold slack +24.7 ps at the flow's own
-check. Detailed routing ended with no violation in its last iteration and the
-flow ran to its final report, but the build folder was then deleted by a
-second call of the layout script, which starts from an empty folder, before
-the signoff timing and the summary were read. The signoff figures at WC and
-BC and the final DRC count are therefore not known, and the layout has to be
-run again.
+clear arcs enabled and the trip exceptions.
+
+The current RTL has not been laid out yet. The one layout run was made on the
+earlier build of 49,009 cells. It reached the end of the flow with no routing
+violation in its last iteration, but its build folder was deleted by a second
+call of the layout script before the signoff timing was read, so it gave no
+signoff figure. The script now holds a lock per block and keeps every earlier
+run (see Running).
 
 ### Known Issues
 
-- The default build synthesizes to 49,009 cells (hierarchical) and 42,117
-  (flat), against the target of fewer than 40,000. The first synthesis, with
-  24 micro-rotations in the rotator, gave 49,353. The rotator was cut to 20,
-  which both accuracy figures allow, but the count barely fell. Two further
-  savings were found and not made: the modulator could share the loop's
-  multiplier (about 3,500 cells), and the rotator could take two
-  micro-rotations per stage.
-- tks_foc_loop.sv has about 740 lines that are neither blank nor comments,
-  declarations and assertions included, above the guide of about 600 lines of
-  logic per file. It was not split.
-- A TRIG_DELAY raised above the carrier's PERIOD before the valley that loads a
-  raised PERIOD leaves that update point without a trigger. The registers check
-  TRIG_DELAY against the PERIOD register only, and the datasheet gives the
-  order of the writes instead.
 - The path from the sample checks through the trip unit's clear condition to
-  pslverr_o is combinational within one cycle (timed, +735 ps of setup slack
-  before placement).
+  pslverr_o is combinational within one cycle. It is timed, and the worst path
+  into pslverr_o has +650.8 ps of setup slack at WC before placement.
+- A TRIG_DELAY lowered while running brings one trigger closer to the one
+  before it, and a trigger that meets a pending conversion trips
+  SAMPLE_TIMEOUT. The block cannot know the ADC's conversion time, so the
+  datasheet leaves the size of each step to software.
 - Two mutants are waived (rows 21 and 26 of dv/mutants/foc.tsv). An induction
   proof of row 21 did not finish in ten minutes, and row 26 spans the
   multiplier schedule of a whole update.
 - The gate-level test waits about 33,000 cycles for the first valley at the
-  reset PERIOD, so it is slow (about 24 minutes).
-- The layout has no signoff figures: its one run reached the end of the flow,
-  but its results were lost before the signoff timing at WC and BC and the
-  final DRC count were read (see Layout). The block is not released until a
-  layout run passes.
+  reset PERIOD, so it is slow (about 16 minutes).
+- `make pnr BLOCK=foc` has not been run on the current RTL, so the block has
+  no layout figures and is not released (see Layout).
