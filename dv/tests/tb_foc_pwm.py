@@ -7,7 +7,7 @@ import os
 import cocotb
 import numpy as np
 
-from foc_env import (FocEnv, TestbenchError, check_run, ctrl, field_get,
+from foc_env import (COMPARE_READS, FocEnv, TestbenchError, check_run, ctrl,
                      setup_duty, stretches, wait_trigger, write_duty)
 
 SEED = int(os.environ.get("TKS_FOC_SEED", "1"))
@@ -23,26 +23,12 @@ def random_duty(env, period):
     return tuple(env.rng.randrange(period + 1) for _ in range(3))
 
 
-async def check_active_registers(env, result):
-    """CMP_A to CMP_C and CMP_PERIOD against the model's active set and carrier."""
-    names = ("CMP_A", "CMP_B", "CMP_C", "CMP_PERIOD")
-    values = {}
-    cycles = {}
-    for name in names:
-        values[name] = await env.read_reg(name)
-        cycles[name] = env.accesses[-1].cycle - env.reset_cycle
-    result = await check_run(env, "active set")
-    for leg, name in enumerate(names[:3]):
-        active = result.active[cycles[name]]
-        expected = active.values[leg] if active is not None else None
-        if expected is not None and values[name] != expected:
-            raise TestbenchError(f"{name} {values[name]} in cycle {cycles[name]}, model {expected}")
-    period, double = result.carrier[cycles["CMP_PERIOD"]]
-    observed = (field_get("CMP_PERIOD", values["CMP_PERIOD"], "PERIOD"),
-                field_get("CMP_PERIOD", values["CMP_PERIOD"], "DOUBLE"))
-    if observed != (period, double):
-        raise TestbenchError(f"CMP_PERIOD {observed} in cycle {cycles['CMP_PERIOD']}, "
-                             f"model {(period, double)}")
+async def check_active_registers(env):
+    """Reads of the active set and carrier registers, which check_run holds
+    against the model's active set and carrier."""
+    for name in COMPARE_READS:
+        await env.read_reg(name)
+    await check_run(env, "active set")
 
 
 # -----------------------------------------------------------------------------
@@ -59,7 +45,7 @@ async def steady(dut, period, double, updates, salt, deadtime=10, min_pulse=20):
     await env.wait_cycles(3 * period)
     result = await check_run(env, f"PERIOD {period} DOUBLE {int(double)}")
     assert len(result.loads) >= updates - 1, f"only {len(result.loads)} sets loaded"
-    await check_active_registers(env, result)
+    await check_active_registers(env)
     env.check_never_both_on()
 
 
@@ -94,7 +80,7 @@ async def test_duty_period_65535(dut):
     await env.wait_cycles(66000)
     result = await check_run(env, "PERIOD 65535")
     assert len(result.loads) >= 3, f"only {len(result.loads)} sets loaded"
-    await check_active_registers(env, result)
+    await check_active_registers(env)
 
 
 # -----------------------------------------------------------------------------
@@ -127,7 +113,7 @@ async def test_period_double_change(dut):
         if result.carrier[cycle] != (loaded.period, loaded.double):
             raise TestbenchError(f"model loaded a set of {loaded.period} in cycle {cycle} "
                                  f"against a carrier of {result.carrier[cycle]}")
-    await check_active_registers(env, result)
+    await check_active_registers(env)
 
 
 @cocotb.test()
