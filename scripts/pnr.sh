@@ -16,6 +16,7 @@ export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
 export TMPDIR=/tmp
 build=$(realpath -m "${TKS_PNR_DIR:-/work/build/pnr/$block}")
 cores=${NUM_CORES:-4}
+unit_jobs=${PNR_UNIT_JOBS:-1}
 
 cd "$root"
 source scripts/block.sh
@@ -266,6 +267,15 @@ EOF
 flow=(make -f "$FLOW_HOME/Makefile" "WORK_HOME=$build" "NUM_CORES=$cores"
       "SYNTH_CANONICALIZE_TCL=$build/canonicalize.tcl")
 
+# Units laid out side by side share the cores
+if ((unit_jobs > 1)); then
+  unit_cores=$((cores / unit_jobs))
+  ((unit_cores > 0)) || unit_cores=1
+  unit_flow=("${flow[@]/#NUM_CORES=*/NUM_CORES=$unit_cores}")
+else
+  unit_flow=("${flow[@]}")
+fi
+
 clean_run() {
   local nickname=$1
   for folder in logs objects reports results; do
@@ -300,15 +310,15 @@ summarize() {
 # Runs
 # -----------------------------------------------------------------------------
 
-cd "$build"
-started=$(date +%s)
-trap summarize EXIT
-for run in "${runs[@]}"; do
+lay_out() {
+  local run=$1 start nickname results logs config flow_run period seconds
+  local flow_seconds sdc keep model unit
   start=$(date +%s)
   nickname=$(nickname_of "$run")
   results=$build/results/asap7/$nickname/base
   logs=$build/logs/asap7/$nickname/base
   if [[ $run == top ]]; then
+    flow_run=("${flow[@]}")
     config=("DESIGN_CONFIG=$config_top")
     ((${#macros[@]} == 0)) || config+=("BLOCKS=${macros[*]}")
     for unit in "${macros[@]}"; do
@@ -316,6 +326,7 @@ for run in "${runs[@]}"; do
       [[ -f $model ]] || fail "no timing model of $unit, lay out the unit first"
     done
   else
+    flow_run=("${unit_flow[@]}")
     [[ -f $root/syn/$block/$run/config.mk ]] || fail "no config for unit $run"
     config=("DESIGN_CONFIG=$root/syn/$block/$run/config.mk")
   fi
@@ -332,12 +343,12 @@ for run in "${runs[@]}"; do
     else
       echo "pnr: $block laid out whole"
     fi
-    "${flow[@]}" "${config[@]}" finish > "$build/top.log" 2>&1 ||
+    "${flow_run[@]}" "${config[@]}" finish > "$build/top.log" 2>&1 ||
       fail "top failed, see $build/top.log"
   else
     clean_run "$nickname"
     echo "pnr: unit $run"
-    "${flow[@]}" "${config[@]}" generate_abstract > "$build/$run.log" 2>&1 ||
+    "${flow_run[@]}" "${config[@]}" generate_abstract > "$build/$run.log" 2>&1 ||
       fail "$run failed, see $build/$run.log"
 
     # Both corner models of a unit carry the unit name as library name, and
@@ -377,7 +388,7 @@ for run in "${runs[@]}"; do
   fi
 
   # Signoff timing
-  TKS_PORT_PATHS=$port_paths TKS_METRICS=$build/$run.json "${flow[@]}" "${config[@]}" run \
+  TKS_PORT_PATHS=$port_paths TKS_METRICS=$build/$run.json "${flow_run[@]}" "${config[@]}" run \
     RUN_SCRIPT="$build/final_timing.tcl" RUN_LOG_NAME_STEM=tks_final \
     > "$build/$run.timing.log" 2>&1 || fail "signoff timing of $run failed, see $build/$run.timing.log"
 
@@ -392,5 +403,37 @@ for run in "${runs[@]}"; do
     seconds=$((seconds + flow_seconds))
   fi
   echo "{\"seconds\": $seconds}" > "$build/$run.wall.json"
+}
+
+# Units side by side, each in a subshell of its own, then the top alone. A
+# unit has finished when it has written its wall time, and a failed one stops
+# the call once the units running beside it have ended.
+cd "$build"
+started=$(date +%s)
+trap summarize EXIT
+side_by_side=()
+if ((unit_jobs > 1)) && ((!signoff)); then
+  for run in "${runs[@]}"; do
+    [[ $run == top ]] || side_by_side+=("$run")
+  done
+fi
+if ((${#side_by_side[@]} > 0)); then
+  echo "pnr: ${#side_by_side[@]} units, $unit_jobs at once with NUM_CORES=$unit_cores each"
+  for run in "${side_by_side[@]}"; do
+    while (($(jobs -rp | wc -l) >= unit_jobs)); do
+      wait -n || true
+    done
+    lay_out "$run" &
+  done
+  wait
+  failed_units=()
+  for run in "${side_by_side[@]}"; do
+    [[ -f $build/$run.wall.json ]] || failed_units+=("$run")
+  done
+  ((${#failed_units[@]} == 0)) || fail "units failed: ${failed_units[*]}, see their logs in $build"
+fi
+for run in "${runs[@]}"; do
+  [[ " ${side_by_side[*]} " == *" $run "* ]] && continue
+  lay_out "$run"
 done
 finished=1

@@ -116,7 +116,9 @@ block refuses to start while the first one or its flow jobs are alive. Every
 call writes summary.txt into the build folder when it ends, also when it
 fails or is stopped, and a new full run keeps the earlier run folder whole
 (BUILD.previous) instead of deleting it. `make pnr SIGNOFF=1` redoes only the
-signoff timing and checks of runs whose flow has finished.
+signoff timing and checks of runs whose flow has finished. NUM_CORES sets the
+cores of a layout run, and PNR_UNIT_JOBS (default 1) lays out that many units of
+the supervisor side by side, sharing those cores, before its top.
 
 The synthesis and layout summaries (scripts/flow_report.py) read the flow's
 JSON metrics, Yosys `stat -json` and the metrics that the timing scripts
