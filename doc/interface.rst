@@ -1718,7 +1718,9 @@ Offset Register         Access Reset        Fields
 0x038  MISMATCH_GROUP   RO     0            [3:0] groups that differed at the last flag
 0x03C  BUS_ERR_ADDR     RO     0            Address of the last released write with an error
 0x040  COUNT_ROLLBACK   RO     0            Rollbacks, saturating
-0x044  COUNT_MISMATCH   RO     0            Flags raised by a compare difference, saturating
+0x044  COUNT_MISMATCH   RO     0            Flag cycles raised by a compare difference, so
+                                            differences in several groups in one cycle
+                                            count once, saturating
 0x048  COUNT_CORRECTED  RO     0            Corrected single errors, saturating
 0x04C  COUNT_INSTR      RO     0            Instructions whose last beat compared equal,
                                             wrapping
@@ -2000,9 +2002,10 @@ write. On a trip CTRL.ENABLE is cleared. The run state is shown on
 The ADC is triggered only from RUNNING. With d the carrier's trigger delay in
 effect from an update point u, ``adc_trig_o`` is high in cycle u + d + 1 if
 the block is RUNNING in cycle u + d, so a trigger can still show in the first
-cycle after the block has left RUNNING. The registers keep TRIG_DELAY below
-PERIOD, and an update copies both in one cycle, so the delay in effect is
-always below the carrier's PERIOD and every update point has exactly one
+cycle after the block has left RUNNING. Such a trigger starts no conversion,
+so nothing is pending when the next run starts. The registers keep TRIG_DELAY
+below PERIOD, and an update copies both in one cycle, so the delay in effect
+is always below the carrier's PERIOD and every update point has exactly one
 trigger, in one of the cycles u + 1 to u + PERIOD. CMP_TRIG_DELAY shows the
 delay in effect.
 
@@ -2347,6 +2350,8 @@ edge after ``trip_ni`` rises. A short glitch therefore only removes on-time,
 and a pulse long enough to latch HARDWARE never lets a gate come back on. With
 ``trip_ni`` falling in cycle f and staying low, the filter asserts HARDWARE in
 cycle f + TRIP_FILTER + 1, so it is latched from cycle f + TRIP_FILTER + 2.
+The synchronizer resets to high, so a ``trip_ni`` that is low when ``rst_ni``
+is released counts as falling in the first cycle after reset.
 HARDWARE and SOFTWARE trip the block in every run state, the sense causes
 only while RUNNING.
 
@@ -2455,9 +2460,10 @@ Offset Register       Type Flags Fields and reset values
 ``irq_o`` is high while any EVENTS bit is set whose IE_EVENTS bit is set, or
 while TRIP.CAUSES is nonzero and IE_TRIP is set. The EVENTS bits, the counters
 and the values of the last update change in the cycle after their event, and
-the STATUS bits in the cycle of theirs. A W1C write to EVENTS in the
-cycle in which an event sets the same bit leaves it set. A counter write in
-the cycle of a count clears it and the count is lost.
+the STATUS bits in the cycle of theirs. A counter write in the cycle of its
+event clears the counter, and that count is lost. A W1C write to EVENTS in the
+cycle of an event that sets the same bit leaves the bit set (the event of a
+STRAY or OVERRUN set of cycle a is in cycle a + 1).
 
 FOC Requests That Meet
 ----------------------
