@@ -1776,7 +1776,7 @@ Commit and a flag in one cycle                 The flag wins, nothing is committ
 Device read release and a flag in one cycle    The flag wins, the read is not released
 Compare of a device read's last beat and a     The flag wins, fatal DEVICE_READ
 flag in one cycle
-Two flags from different groups, one cycle     One rollback, every differing group recorded
+Differences in two groups, one cycle           One rollback, every differing group recorded
 Parity error and a compare flag, one cycle     One rollback, CAUSE.PARITY and the groups recorded
 A fatal cause and a flag in one cycle          FATAL
 W1C of a CAUSE bit and its event, one cycle    The bit stays set
