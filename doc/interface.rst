@@ -174,7 +174,8 @@ System registers answer with no wait state. PREADY is high in the first cycle
 of the access phase, and a write takes effect at the clock edge that ends it.
 
 A refused access completes with PSLVERR high and has no effect, except that a
-refused protected write still consumes a pending unlock. PRDATA is zero in
+refused protected write still consumes a pending unlock, and a protected write
+made without a pending unlock sets ERR.KEY_ERR whatever else refuses it. PRDATA is zero in
 every cycle except one that completes an error-free read, so a refused read
 and every write return zero.
 
@@ -185,9 +186,8 @@ Registers marked P in the maps are protected. A write of 0x5AFE_C0DE to KEY
 enables exactly one following write to a protected register, in either bank.
 Any other value written to KEY withdraws a pending unlock. The next write to a
 protected register consumes the unlock, whether or not that write is then
-accepted. A protected write without a pending unlock is refused with PSLVERR and
-sets ERR.KEY_ERR. Reads and writes to unprotected registers neither need nor
-consume the unlock.
+accepted. A protected write without a pending unlock is refused with PSLVERR.
+Reads and writes to unprotected registers neither need nor consume the unlock.
 
 Locks
 -----
@@ -212,17 +212,18 @@ the clk_sys rising edge that ends the first cycle of the access phase. The
 reference side performs the access at the third clk_ref rising edge after that
 flip (two synchronizer flops and one decision cycle). A bridged write takes
 effect at that edge, and every decision about it (kick, ARM, RECOVER, lock) is
-made with the reference state just before that edge. The acknowledge toggle
-flips at the same edge. PREADY is high, with the response, in the clk_sys cycle
-that begins at the edge where the second system synchronizer flop takes the
-new acknowledge.
+made with the reference state just before that edge. A bridged read returns
+the reference state just before the edge that performs it. The acknowledge
+toggle flips at the same edge. PREADY is high, with the response, in the
+clk_sys cycle that begins at the edge where the second system synchronizer flop
+takes the new acknowledge.
 
 Every access is performed at most once, and a reset of either half never
 creates an access. The system half refuses a reference access at once (PSLVERR
 in the first access cycle) in these cases:
 
 * the reference domain is in reset, as seen through its reset synchronizer;
-* the reference clock is judged out of range or missing (section 9);
+* the reference clock is judged out of range or missing (section 10);
 * the bridge is not in step, which follows a timeout or a reset of the system
   half while a request was outstanding.
 
@@ -322,13 +323,14 @@ Offset      Name              Access Group  CRC   Reset         Fields
 0x318       BACKUP_PULSE      RW P   MON    C     16            [15:0] backup reset pulse, clk_sys cycles
 =========== ================= ====== ====== ===== ============= ==============================================
 
-Unused bits read as zero and are ignored on write. With HAS_ENC1 = 0 the
-encoder 1 registers read as zero and ignore written values, and ENC_CTRL bit 1
-reads as zero. With channel B absent, PRESET_B, POS_B, SPEED_B, XC_DIFF,
-ALIGN_ADJ, ANGLE_B, RATIO, XC_OFFSET, XC_TOL and XC_DEBOUNCE read as zero and
-ignore written values. Registers of an absent unit reset to zero instead of
-the listed value, so the CRC covers them as zero. Key and lock rules apply to
-them unchanged.
+In both banks unused bits read as zero and are ignored on write, so the write
+rules judge each field alone (0x10000 written to ESC_DELAY is a write of zero
+and is refused). With HAS_ENC1 = 0 the encoder 1 registers read as zero and
+ignore written values, and ENC_CTRL bit 1 reads as zero. With channel B absent,
+PRESET_B, POS_B, SPEED_B, XC_DIFF, ALIGN_ADJ, ANGLE_B, RATIO, XC_OFFSET, XC_TOL
+and XC_DEBOUNCE read as zero and ignore written values. Registers of an absent
+unit reset to zero instead of the listed value, so the CRC covers them as zero.
+Key and lock rules apply to them unchanged.
 
 Write Rules
 -----------
@@ -460,14 +462,16 @@ The amplitude condition is present while more than INV_LIMIT consecutive
 accepted samples have been invalid. A valid sample restarts the count. The
 condition is present from cycle h + 6, where h is the handshake cycle of the
 sample that makes the run exceed INV_LIMIT. The stale condition is judged five
-cycles behind the ports, like the samples themselves. It is present in cycle
-c + 5 when more than STALE_LIMIT clk_sys cycles lie between the handshake of
-the last valid sample and cycle c, so a gap of exactly STALE_LIMIT cycles
-between valid samples never trips and a gap of STALE_LIMIT + 1 always does.
-Invalid samples do not restart the stale count, so the unwrap can never see a
-longer gap than the stale limit. Both counts restart when the encoder is
-enabled. The front end presents each sample to the channels five cycles after
-its handshake.
+cycles behind the ports, like the samples themselves. With h the handshake
+cycle of the last valid sample, it is present in cycle c + 5 when
+c - h > STALE_LIMIT. Valid samples whose handshakes are STALE_LIMIT + 1 cycles
+apart therefore never trip it, and samples STALE_LIMIT + 2 cycles apart always
+do. Invalid samples do not restart the stale count, so the unwrap can never
+see a longer gap than the stale limit. Both counts restart when the encoder is
+enabled. INV_LIMIT and STALE_LIMIT are compared with the running counts in
+every cycle, so a new value acts from the cycle after the write takes effect,
+also on a run already under way. The front end presents each sample to the
+channels five cycles after its handshake.
 
 The stale limit must be shorter than the time for half a turn at the
 overspeed limit, because the unwrap cannot tell a step of more than half a turn
@@ -502,11 +506,15 @@ step of that angle is dropped from the position. The angle still becomes the
 last valid angle and its step still enters the speed filter. A position loses
 its reference on reset, while the amplitude or stale condition of its encoder
 is present, while its encoder is disabled, and while a system clock cause
-(SYSCLK_RANGE or SYSCLK_MISS) is latched in the reference record. The last
-rule is needed because a stopped clk_sys also stops the stale count, so the
-unwrap could otherwise fold a long movement into less than half a turn. A preset while the reference is
-being lost loads the value but leaves the position unreferenced. Position B
-follows encoder 1, or encoder 0 when HAS_ENC1 = 0.
+(SYSCLK_RANGE or SYSCLK_MISS) is latched in the reference record, as seen
+through a two-flop synchronizer. The last rule is needed because a stopped
+clk_sys also stops the stale count, so the unwrap could otherwise fold a long
+movement into less than half a turn. One of these conditions present in cycle t
+clears the referenced flag from cycle t + 2. A preset whose strobe reaches the
+motion unit in cycle p sets the flag from cycle p + 2, unless one of these
+conditions is present in cycle p, in which case it loads the value and leaves
+the position unreferenced. Position B follows encoder 1, or encoder 0 when
+HAS_ENC1 = 0.
 
 Speed Filter
 ------------
@@ -545,9 +553,13 @@ holds. XC_DIFF reads the last diff saturated to the signed 32-bit range.
 The angles of a sample accepted in cycle h reach the motion unit in cycle
 h + W + 8, after five cycles in the front end and W + 3 in either channel.
 They are cross-checked two cycles later, and only if both positions are still
-referenced then. An amplitude or stale condition first present in cycle t
-takes the reference of its position away in cycle t + 2. The angles that
-reach the motion unit before cycle t are therefore still checked. They update
+referenced then. With m the cycle in which an angle reaches the motion unit, a
+read shows its results from access cycle m + 1 in ANGLE_A and ANGLE_B, m + 2 in
+POS_A and POS_B, m + 5 in SPEED_A and SPEED_B, and m + 6 in XC_DIFF.
+
+When an amplitude or stale condition is first present in cycle t, the angles
+that reach the motion unit before cycle t are still checked, because the
+position loses its reference only from cycle t + 2 (section 8.3). They update
 XC_DIFF and the disagreement run, and can raise DISAGREE as late as cycle
 t + 5. The angles that reach it in cycle t or later change neither. For an
 amplitude condition raised by the sample accepted in cycle h, the last sample
@@ -577,6 +589,10 @@ step well below half a turn.
 
 Door Zone
 ---------
+
+door_open_i passes a two-flop synchronizer on clk_sys. A level taken by its
+first flop at clk_sys edge k is the synchronized door contact (STATUS.DOOR_OPEN
+and the door-zone condition) from the cycle that begins at edge k + 1.
 
 The door-zone condition is present while the synchronized door contact is open
 and position A is unreferenced or abs(pos_a - ZONE_CENTER) > ZONE_HALF,
@@ -681,11 +697,13 @@ The system side judges the reference clock. Over each interval of
 REFCLK_INTERVAL clk_sys cycles it counts the reference counter's advance. The
 range condition is present from the end of an interval whose count lies below
 REFCLK_MIN or above REFCLK_MAX until the end of the next interval whose count
-lies inside. The missing-edge condition is present while the synchronized
-reference count has not changed for more than REFCLK_MISS clk_sys cycles
-(about 13.3 cycles per reference cycle at the nominal clocks). REFCLK_MISS
-must lie between 15, to avoid a false trip at the slow edge of the reference
-tolerance, and 40, to keep a stopped reference clock within the latency limit.
+lies inside. With c the last cycle in which the synchronized reference count
+changed, the missing-edge condition is present from cycle c + REFCLK_MISS + 2
+up to and including the cycle of the next change. Two changes n clk_sys cycles
+apart (about 13.3 at the nominal clocks) therefore trip it only when
+n > REFCLK_MISS + 1. REFCLK_MISS must lie between 15, to avoid a false trip at
+the slow edge of the reference tolerance, and 40, to keep a stopped reference
+clock within the latency limit.
 
 The reference side judges the system clock. Over each interval of
 SYSCLK_INTERVAL clk_ref cycles it counts the system counter's advance, with
@@ -859,15 +877,15 @@ Loss of the Reference Clock
 ---------------------------
 
 If clk_ref stops, the escalation state machine and its reset request stop with
-it. The system side therefore keeps a backup timer, reset only by the
-reference reset. When the reference clock range or missing-edge condition is
-present while the synchronized armed or stage level is high, the backup timer
-starts and takes copies of BACKUP_DELAY and BACKUP_PULSE. While the reference clock condition is
-present the reference reset request is ignored at the pin, because a stopped
-clk_ref could hold it high for good. After BACKUP_DELAY clk_sys cycles the
-backup timer asserts sys_rst_req_o for BACKUP_PULSE clk_sys cycles, once per
-loss. If the condition clears before the pulse, the timer is cancelled and
-the reference request path is restored. After the pulse, the timer starts
+it. The system side therefore keeps a backup timer, reset only by the reference
+reset. The timer starts in the first cycle s in which the reference clock range
+or missing-edge condition is present while the synchronized armed or stage
+level is high, and takes copies of BACKUP_DELAY and BACKUP_PULSE. sys_rst_req_o
+is then high from cycle s + BACKUP_DELAY + 1 for exactly BACKUP_PULSE cycles,
+once per loss. While the reference clock condition is present the reference
+reset request is ignored at the pin, because a stopped clk_ref could hold it
+high for good. If the condition clears before the pulse, the timer is cancelled
+and the reference request path is restored. After the pulse, the timer starts
 again only once the condition has cleared and returned.
 
 The system-side meter and the backup timer read their own copies of
