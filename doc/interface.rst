@@ -175,9 +175,9 @@ of the access phase, and a write takes effect at the clock edge that ends it.
 
 A refused access completes with PSLVERR high and has no effect, except that a
 refused protected write still consumes a pending unlock, and a protected write
-made without a pending unlock sets ERR.KEY_ERR whatever else refuses it. PRDATA is zero in
-every cycle except one that completes an error-free read, so a refused read
-and every write return zero.
+made without a pending unlock sets ERR.KEY_ERR whatever else refuses it.
+PRDATA is zero in every cycle except one that completes an error-free read, so
+a refused read and every write return zero.
 
 Write Keys
 ----------
