@@ -740,8 +740,11 @@ module tks_regfile
         prdata_o = bridge_rsp_i.rdata;
       end
     end else begin
+      // The decode is reloaded in every cycle with PENABLE low, so the read
+      // mux follows PADDR while idle. The access is gated here and not ahead
+      // of the mux, which holds the worst setup path of the block.
       pslverr_o = sys_error;
-      if (!sys_error && !setup_q.write) begin
+      if (psel_i && penable_i && !sys_error && !setup_q.write) begin
         prdata_o = read_data;
       end
     end
@@ -827,6 +830,8 @@ module tks_regfile
               ({paddr_i, pwrite_i, pwdata_i, pstrb_i})))
   `TKS_ASSERT_KNOWN(a_apb_response_known, clk_i, rst_ni,
                     psel_i && penable_i ? {pready_o, pslverr_o} : 2'b00)
+  `TKS_ASSERT(a_read_data_quiet, clk_i, rst_ni,
+              !(psel_i && penable_i && !pwrite_i) |-> (prdata_o == '0))
 
   // System bank answers at once
   `TKS_ASSERT(a_sys_no_wait, clk_i, rst_ni, sys_access |-> pready_o)
