@@ -1,14 +1,15 @@
 # =============================================================================
-# tb_scu_rules.py : NMI at a reference reset, results in flight, NOT_READY order
+# tb_scu_rules.py : NMI, results in flight, NOT_READY order, idle PRDATA
 # =============================================================================
 
 import copy
 import sys
+from dataclasses import dataclass
 from pathlib import Path
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
@@ -18,7 +19,7 @@ from model.scu import sample_model as sm  # noqa: E402
 from model.scu.scu_model import NOT_READY, entry_outcomes, nmi_rise, taken_edges  # noqa: E402
 from safety_apb import now_ps, resolve  # noqa: E402
 from scu_seq import Scu  # noqa: E402
-from tb_env import REF_PERIOD_PS, SYS_PERIOD_PS  # noqa: E402
+from tb_env import REF_PERIOD_PS, REG, SYS_PERIOD_PS  # noqa: E402
 from tb_sample import ENC_FIELDS, MOTION_FIELDS, open_window  # noqa: E402
 
 # -----------------------------------------------------------------------------
@@ -503,3 +504,305 @@ async def test_nmi_reference_reset_while_armed(dut):
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_nmi_reference_reset_after_clear(dut):
     await nmi_around_reference_reset(dut, "nmi_cleared")
+
+
+# -----------------------------------------------------------------------------
+# PRDATA outside the completing cycle of a read
+# -----------------------------------------------------------------------------
+
+IDLE_CYCLES = 12
+ACCESS_LIMIT = 600
+REFERENCE_BASE = 0x800
+OVERSPEED_WORD = 0x1234_5678
+ESC_DELAY_WORD = 0x4321
+
+# Unmapped offsets: a hole in the system map, a misaligned ID, the top of the
+# system bank and a hole in the reference map
+UNMAPPED = (0x06C, 0x001, 0x7FC, 0x838)
+
+
+@dataclass
+class Transfer:
+    addr: int
+    write: bool
+    data: int                 # write data, or the expected read value (None for a live one)
+    error: bool
+    name: str
+    strobe: int = 0xF
+    access_cycles: int = 0
+
+    @property
+    def label(self):
+        kind = "write" if self.write else "read"
+        return f"{kind} {self.name} (0x{self.addr:03x})"
+
+
+@dataclass
+class BusCycle:
+    cycle: int
+    phase: str                # idle, setup or access
+    transfer: Transfer        # None while idle
+    addr: int
+    write: int
+    prdata: int
+    pready: int
+    pslverr: int
+
+    @property
+    def label(self):
+        if self.transfer is None:
+            kind = "write" if self.write else "read"
+            return f"idle at 0x{self.addr:03x} ({kind})"
+        return f"{self.transfer.label} {self.phase}"
+
+
+class PhaseBus:
+    """APB pins driven one clk_sys cycle at a time, every cycle sampled at the falling edge."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.dut = bench.dut
+        self.regs = bench.scu.regs
+        self.phase = "idle"
+        self.transfer = None
+        self.cycles = []
+        self.transfers = []
+        self.task = cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk_sys_i)
+            cycle = int(now_ps() - self.bench.edge_zero) // SYS_PERIOD_PS
+            self.cycles.append(BusCycle(cycle, self.phase, self.transfer, resolve(dut.paddr_i),
+                                        resolve(dut.pwrite_i), resolve(dut.prdata_o),
+                                        resolve(dut.pready_o), resolve(dut.pslverr_o)))
+
+    def stop(self):
+        self.task.cancel()
+
+    # Expected outcomes from the register model
+    def name_of(self, addr):
+        reg = self.regs.by_offset.get(addr)
+        return reg.name if reg else "unmapped"
+
+    def read_of(self, name_or_addr):
+        addr = self._addr(name_or_addr)
+        predicted = self.regs.read(addr)
+        return Transfer(addr, False, predicted.data, predicted.error, self.name_of(addr))
+
+    def write_of(self, name_or_addr, value, strobe=0xF):
+        addr = self._addr(name_or_addr)
+        predicted = self.regs.write(addr, value, strobe)
+        return Transfer(addr, True, value, predicted.error, self.name_of(addr), strobe)
+
+    def _addr(self, name_or_addr):
+        if isinstance(name_or_addr, str):
+            return self.bench.scu.offset(name_or_addr)
+        return name_or_addr
+
+    # Stimulus, each step entered right after a clk_sys rising edge
+    async def idle(self, name_or_addr, cycles=IDLE_CYCLES, write=False):
+        dut = self.dut
+        dut.psel_i.value = 0
+        dut.penable_i.value = 0
+        dut.paddr_i.value = self._addr(name_or_addr)
+        dut.pwrite_i.value = int(write)
+        dut.pwdata_i.value = 0
+        dut.pstrb_i.value = 0
+        self.phase, self.transfer = "idle", None
+        await ClockCycles(dut.clk_sys_i, cycles)
+
+    async def run(self, transfer, hold=False):
+        """One transfer. With hold the select stays high after the completing cycle, so
+        the next transfer follows at once."""
+        dut = self.dut
+        dut.paddr_i.value = transfer.addr
+        dut.pwrite_i.value = int(transfer.write)
+        dut.pwdata_i.value = transfer.data if transfer.write else 0
+        dut.pstrb_i.value = transfer.strobe if transfer.write else 0
+        dut.pprot_i.value = 0
+        dut.psel_i.value = 1
+        dut.penable_i.value = 0
+        self.phase, self.transfer = "setup", transfer
+        await RisingEdge(dut.clk_sys_i)
+
+        dut.penable_i.value = 1
+        self.phase = "access"
+        for count in range(1, ACCESS_LIMIT + 1):
+            await FallingEdge(dut.clk_sys_i)
+            ready = resolve(dut.pready_o)
+            await RisingEdge(dut.clk_sys_i)
+            if ready:
+                break
+        else:
+            raise AssertionError(f"{transfer.label} hung for {ACCESS_LIMIT} cycles")
+        transfer.access_cycles = count
+        self.transfers.append(transfer)
+        if not hold:
+            dut.psel_i.value = 0
+            dut.penable_i.value = 0
+            self.phase, self.transfer = "idle", None
+        return transfer
+
+    async def chain(self, transfers):
+        for index, transfer in enumerate(transfers):
+            await self.run(transfer, hold=index < len(transfers) - 1)
+
+    # Checks
+    def judge(self, entry):
+        transfer = entry.transfer
+        if entry.phase != "access":
+            if entry.prdata:
+                return f"PRDATA 0x{entry.prdata:08x}, expected 0"
+            return None
+        problems = []
+        completes_read = entry.pready and not entry.pslverr and not transfer.write
+        if completes_read:
+            if transfer.data is not None and entry.prdata != transfer.data:
+                problems.append(f"PRDATA 0x{entry.prdata:08x}, expected 0x{transfer.data:08x}")
+        elif entry.prdata:
+            problems.append(f"PRDATA 0x{entry.prdata:08x}, expected 0")
+        if entry.pready and entry.pslverr != transfer.error:
+            problems.append(f"PSLVERR {entry.pslverr}, expected {int(transfer.error)}")
+        return "; ".join(problems) or None
+
+    def check(self, label):
+        """Judge every sampled cycle and fail with the wrong ones in runs of cycles."""
+        self.stop()
+        wrong = []
+        for entry in self.cycles:
+            problem = self.judge(entry)
+            if problem:
+                wrong.append((entry, problem))
+
+        # wait states as the datasheet gives them
+        for transfer in self.transfers:
+            bridged = transfer.addr >= REFERENCE_BASE
+            if not bridged and transfer.access_cycles != 1:
+                wrong.append((None, f"{transfer.label} took {transfer.access_cycles} access "
+                                    f"cycles, expected 1"))
+            if bridged and not transfer.error and transfer.access_cycles < 2:
+                wrong.append((None, f"{transfer.label} completed without a wait state"))
+
+        # runs of consecutive cycles with the same fault
+        runs = []
+        for entry, problem in wrong:
+            where = entry.label if entry else "transfer"
+            cycle = entry.cycle if entry else None
+            last = runs[-1] if runs else None
+            if last and cycle is not None and last[:2] == [where, problem] \
+                    and last[3] == cycle - 1:
+                last[3] = cycle
+            else:
+                runs.append([where, problem, cycle, cycle])
+        lines = []
+        for where, problem, first, final in runs:
+            if first is None:
+                lines.append(f"{where}: {problem}")
+            elif first == final:
+                lines.append(f"cycle {first}, {where}: {problem}")
+            else:
+                lines.append(f"cycles {first} to {final}, {where}: {problem}")
+        for line in lines:
+            self.dut._log.error("%s: %s", label, line)
+        checked = len(self.cycles)
+        self.dut._log.info("%s: %d clk_sys cycles and %d transfers checked, %d wrong", label,
+                           checked, len(self.transfers), len(wrong))
+        assert checked, f"{label}: no cycle was sampled"
+        assert not wrong, f"{label}: {len(wrong)} wrong cycles; " + "; ".join(lines[:8])
+
+
+async def phase_start(dut):
+    bench = await start(dut)
+    return PhaseBus(bench)
+
+
+async def unlock(bus):
+    await bus.run(bus.write_of("KEY", REG["UNLOCK_KEY"]))
+
+
+async def write_words(bus):
+    """Configuration words with values no reset leaves behind, one per bank."""
+    await unlock(bus)
+    await bus.run(bus.write_of("OVERSPEED", OVERSPEED_WORD))
+    await unlock(bus)
+    await bus.run(bus.write_of("ESC_DELAY", ESC_DELAY_WORD))
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_prdata_zero_while_idle(dut):
+    bus = await phase_start(dut)
+    await bus.idle("ID")
+    await write_words(bus)
+    for name in ("ID", "STATUS", "ENC0_GAIN", "OVERSPEED", "HWCFG", "REF_ID", "ESC_DELAY",
+                 "ID"):
+        await bus.idle(name)
+    await bus.idle("ID", write=True)
+    await bus.idle("STATUS", write=True)
+    bus.check("idle")
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_prdata_in_system_reads(dut):
+    bus = await phase_start(dut)
+    await write_words(bus)
+    await unlock(bus)
+    for name in ("ID", "HWCFG", "STATUS", "ENC0_GAIN", "OVERSPEED", "KEY", "SPEED_K", "ID"):
+        await bus.idle(name, 2)
+        await bus.run(bus.read_of(name))
+    bus.check("system reads")
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_prdata_zero_in_writes_and_refused_reads(dut):
+    bus = await phase_start(dut)
+    await write_words(bus)
+    await unlock(bus)
+    await bus.run(bus.write_of("SPEED_K", 7))
+    await bus.run(bus.write_of("ID", 0))
+    await bus.run(bus.write_of("ERR", 0))
+    await unlock(bus)
+    await bus.run(bus.write_of("ZONE_HALF", 0x55, strobe=0x3))
+    await unlock(bus)
+    await bus.run(bus.write_of("WDG_CLOSE", 0x40))
+    await bus.run(bus.write_of("REF_ID", 0))
+    for addr in UNMAPPED:
+        await bus.run(bus.read_of(addr))
+        await bus.idle("ID", 2)
+    bus.check("writes and refused reads")
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_prdata_in_bridged_reads(dut):
+    bus = await phase_start(dut)
+    await write_words(bus)
+    for name in ("REF_ID", "ESC_DELAY", "WDG_CLOSE", "REF_LOCK", "KICK", "REF_ID"):
+        await bus.run(bus.read_of(name))
+        await bus.idle("ID", 2)
+    bus.check("bridged reads")
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_prdata_back_to_back(dut):
+    bus = await phase_start(dut)
+    await write_words(bus)
+    await bus.idle("ID", 2)
+
+    # PSEL stays high from each completing cycle into the next setup phase
+    await bus.chain([
+        bus.read_of("ID"),
+        bus.read_of("HWCFG"),
+        bus.write_of("KEY", REG["UNLOCK_KEY"]),
+        bus.write_of("OVERSPEED", OVERSPEED_WORD ^ 0xFFFF),
+        bus.read_of("OVERSPEED"),
+        bus.read_of("REF_ID"),
+        bus.read_of("ID"),
+        bus.read_of(UNMAPPED[0]),
+        bus.read_of("ESC_DELAY"),
+        bus.read_of("ENC0_GAIN"),
+        bus.write_of("ID", 0),
+        bus.read_of("ID"),
+    ])
+    await bus.idle("ID", 2)
+    bus.check("back to back")

@@ -1,5 +1,5 @@
 # =============================================================================
-# test_top_scu_rules.py : pytest entry for the crossing and reset rule tests
+# test_top_scu_rules.py : pytest entry for the crossing, reset and APB rule tests
 # =============================================================================
 
 import sys
@@ -24,6 +24,9 @@ GROUPS = {
             "test_nmi_reference_reset_with_entry_in_flight",
             "test_nmi_reference_reset_before_entry", "test_nmi_reference_reset_while_armed",
             "test_nmi_reference_reset_after_clear"],
+    "apb_idle": ["test_prdata_zero_while_idle", "test_prdata_in_system_reads",
+                 "test_prdata_zero_in_writes_and_refused_reads", "test_prdata_in_bridged_reads",
+                 "test_prdata_back_to_back"],
 }
 
 RUNS = [(group, DEFAULT) for group in GROUPS] + [("in_flight", WIDE)]
