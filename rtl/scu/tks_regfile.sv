@@ -740,9 +740,9 @@ module tks_regfile
         prdata_o = bridge_rsp_i.rdata;
       end
     end else begin
-      // The decode is reloaded in every cycle with PENABLE low, so the read
-      // mux follows PADDR while idle. The access is gated here and not ahead
-      // of the mux, which holds the worst setup path of the block.
+      // The setup decode is reloaded in every cycle with PENABLE low, so the
+      // read mux follows PADDR while idle. The access is gated at the final
+      // AND and not at the mux, which is on the worst setup path after layout.
       pslverr_o = sys_error;
       if (psel_i && penable_i && !sys_error && !setup_q.write) begin
         prdata_o = read_data;
