@@ -35,25 +35,28 @@ module tks_ref_bridge_formal
   tks_rst_sync #(
       .ASYNC_ASSERT(1'b1)
   ) u_rst_por_sys (
-      .clk_i (clk_sys_i),
-      .rst_ni(rst_ref_ni),
-      .rst_no(rst_por_sys_n)
+      .clk_i    (clk_sys_i),
+      .rst_ni   (rst_ref_ni),
+      .rst_no   (rst_por_sys_n),
+      .pending_o()
   );
 
   tks_rst_sync #(
       .ASYNC_ASSERT(1'b1)
   ) u_rst_ref (
-      .clk_i (clk_ref_i),
-      .rst_ni(rst_ref_ni),
-      .rst_no(rst_ref_n)
+      .clk_i    (clk_ref_i),
+      .rst_ni   (rst_ref_ni),
+      .rst_no   (rst_ref_n),
+      .pending_o()
   );
 
   tks_rst_sync #(
       .ASYNC_ASSERT(1'b1)
   ) u_ref_up_sys (
-      .clk_i (clk_sys_i),
-      .rst_ni(rst_ref_n),
-      .rst_no(ref_up_sys_n)
+      .clk_i    (clk_sys_i),
+      .rst_ni   (rst_ref_n),
+      .rst_no   (ref_up_sys_n),
+      .pending_o()
   );
 
   // ==========================================================================

@@ -9,7 +9,8 @@ module tks_rst_sync #(
 ) (
     input  logic clk_i,
     input  logic rst_ni,
-    output logic rst_no
+    output logic rst_no,
+    output logic pending_o
 );
 
   logic [1:0] stage_q;
@@ -22,6 +23,8 @@ module tks_rst_sync #(
         stage_q <= {stage_q[0], 1'b1};
       end
     end
+
+    assign pending_o = 1'b0;
   end else begin : g_sync
     logic request_q;
     logic stage_in;
@@ -30,6 +33,10 @@ module tks_rst_sync #(
     // it is held in a set flop until the output has asserted. The held
     // request is masked once the output is low, so the release still takes
     // two edges after rst_ni rises.
+    //
+    // A release before the output asserts meets D = Q = 1. A later release
+    // meets D = 0 and can leave request_q metastable, which is harmless,
+    // because stage_q[1] masks it until the next edge has loaded 0.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         request_q <= 1'b1;
@@ -40,14 +47,19 @@ module tks_rst_sync #(
 
     // Both edges of the reset pass the two flops, so the domain behind this
     // reset never sees an asynchronous change.
-    assign stage_in = rst_ni && !(request_q && stage_q[1]);
+    assign pending_o = request_q && stage_q[1];
+    assign stage_in  = rst_ni && !pending_o;
 
     always_ff @(posedge clk_i) begin
       stage_q <= {stage_q[0], stage_in};
     end
 
     // Held request reaches the stages
-    `TKS_ASSERT(a_request_enters_stages, clk_i, 1'b1, request_q && stage_q[1] |=> !stage_q[0])
+    `TKS_ASSERT(a_request_enters_stages, clk_i, 1'b1, pending_o |=> !stage_q[0])
+
+    // Pending window ends in reset
+    `TKS_ASSERT(a_pending_reaches_output, clk_i, 1'b1, pending_o |=> ##1 !rst_no)
+    `TKS_ASSERT(a_pending_until_output, clk_i, 1'b1, $fell(pending_o) |-> !rst_no)
   end
 
   assign rst_no = stage_q[1];

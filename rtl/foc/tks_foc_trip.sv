@@ -156,9 +156,10 @@ module tks_foc_trip
   assign cut_n = trip_ni && rst_ni;
 
   tks_rst_sync u_cut_sync (
-      .clk_i (clk_i),
+      .clk_i(clk_i),
       .rst_ni(cut_n),
-      .rst_no(cut_settled)
+      .rst_no(cut_settled),
+      .pending_o()
   );
 
   assign gates_off   = (gate_high_i == '0) && (gate_low_i == '0);

@@ -10,3 +10,7 @@ lint_off -rule SYNCASYNCNET
 // The package names every register offset for reference, while the register
 // files decode the covered configuration words as indexed blocks.
 lint_off -rule UNUSEDPARAM -file "*rtl/scu/tks_pkg.sv"
+
+// The reset synchronizers with asynchronous assertion have no pending window,
+// so their pending outputs are left open.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/scu/tks_scu.sv" -match "*'pending_o'"

@@ -69,26 +69,29 @@ module tks_scu
   tks_rst_sync #(
       .ASYNC_ASSERT(1'b0)
   ) u_rst_sys (
-      .clk_i (clk_sys_i),
-      .rst_ni(rst_sys_ni),
-      .rst_no(rst_sys_n)
+      .clk_i    (clk_sys_i),
+      .rst_ni   (rst_sys_ni),
+      .rst_no   (rst_sys_n),
+      .pending_o()
   );
 
 
   tks_rst_sync #(
       .ASYNC_ASSERT(1'b1)
   ) u_rst_por_sys (
-      .clk_i (clk_sys_i),
-      .rst_ni(rst_ref_ni),
-      .rst_no(rst_por_sys_n)
+      .clk_i    (clk_sys_i),
+      .rst_ni   (rst_ref_ni),
+      .rst_no   (rst_por_sys_n),
+      .pending_o()
   );
 
   tks_rst_sync #(
       .ASYNC_ASSERT(1'b1)
   ) u_rst_ref (
-      .clk_i (clk_ref_i),
-      .rst_ni(rst_ref_ni),
-      .rst_no(rst_ref_n)
+      .clk_i    (clk_ref_i),
+      .rst_ni   (rst_ref_ni),
+      .rst_no   (rst_ref_n),
+      .pending_o()
   );
 
   // Reference status as the system side sees it. It follows the reference
@@ -97,9 +100,10 @@ module tks_scu
   tks_rst_sync #(
       .ASYNC_ASSERT(1'b1)
   ) u_ref_up_sys (
-      .clk_i (clk_sys_i),
-      .rst_ni(rst_ref_n),
-      .rst_no(ref_up_sys_n)
+      .clk_i    (clk_sys_i),
+      .rst_ni   (rst_ref_n),
+      .rst_no   (ref_up_sys_n),
+      .pending_o()
   );
 
   // ==========================================================================
