@@ -10,6 +10,7 @@ module tks_fault_mgr
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic                        rst_pin_ni,
+    input  logic                        rst_pending_i,
     input  logic                        rst_por_ni,
     input  logic        [SysCauseW-1:0] cause_cond_i,
     input  logic        [SysCauseW-1:0] cause_clear_i,
@@ -152,12 +153,17 @@ module tks_fault_mgr
   // Output registers
   // ==========================================================================
 
-  // The raw pin reset clears these flops asynchronously. Its release is not
-  // synchronized, which is safe because the command stays low until the
-  // internal reset releases two cycles later.
+  // The raw pin clears these flops at once, and its release is not
+  // synchronized. Every flop on the pin loads its reset value from the fall
+  // of the pin until the internal reset releases, so a short pulse cannot be
+  // followed by a reload and the release never meets D different from Q. The
+  // internal reset alone asserts too late for a short pulse and leaves the
+  // armed and stage levels as they are.
+  logic pin_hold;
   logic drive_allowed;
 
-  assign drive_allowed = armed_i && (record_d == '0);
+  assign pin_hold      = rst_pending_i || !rst_ni;
+  assign drive_allowed = armed_i && (record_d == '0) && !pin_hold;
 
   // Both outputs of a driver have the same next state. The keep attribute
   // stops synthesis from merging them, which would defeat the readback.
@@ -188,7 +194,11 @@ module tks_fault_mgr
   // ==========================================================================
 
   // The stage level and its edge detector share the reference reset, so a
-  // system reset in stage one does not raise the interrupt again.
+  // system reset in stage one does not raise the interrupt again. The
+  // detector holds while the interrupt is held at zero, so a rise during a
+  // system reset is reported once the reset has ended. Its hold can start
+  // between edges and leave it metastable if the stage level changes in that
+  // cycle, which is harmless, because it settles long before the hold ends.
   logic stage_last_q;
   logic armed_seen_q;
   logic stage_rise;
@@ -198,7 +208,7 @@ module tks_fault_mgr
   always_ff @(posedge clk_i or negedge rst_por_ni) begin
     if (!rst_por_ni) begin
       stage_last_q <= 1'b0;
-    end else begin
+    end else if (!pin_hold) begin
       stage_last_q <= stage_i;
     end
   end
@@ -211,7 +221,7 @@ module tks_fault_mgr
     if (!rst_pin_ni) begin
       armed_seen_q <= 1'b0;
     end else begin
-      armed_seen_q <= armed_i;
+      armed_seen_q <= armed_i && !pin_hold;
     end
   end
 
@@ -220,6 +230,8 @@ module tks_fault_mgr
 
   always_ff @(posedge clk_i or negedge rst_pin_ni) begin
     if (!rst_pin_ni) begin
+      nmi_q <= 1'b0;
+    end else if (pin_hold) begin
       nmi_q <= 1'b0;
     end else if (stage_rise || armed_fall) begin
       nmi_q <= 1'b1;
@@ -404,5 +416,8 @@ module tks_fault_mgr
   `TKS_ASSERT(a_readback_quiet_in_reset, clk_i, rst_por_ni, !rst_ni |-> !readback_q)
   `TKS_ASSERT(a_nmi_on_armed_fall, clk_i, rst_pin_ni, armed_seen_q && !armed_i |=> nmi_q)
   `TKS_ASSERT_KNOWN(a_pins_known, clk_i, rst_pin_ni, {brake_q, chain_q, nmi_q})
+
+  `TKS_ASSERT(a_pin_flops_held, clk_i, rst_pin_ni,
+              pin_hold |-> !(|brake_q) && !(|chain_q) && !nmi_q && !armed_seen_q)
 
 endmodule

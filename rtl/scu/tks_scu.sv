@@ -60,6 +60,7 @@ module tks_scu
   // ==========================================================================
 
   logic rst_sys_n;
+  logic rst_sys_pending;
   logic rst_por_sys_n;
   logic rst_ref_n;
   logic ref_up_sys_n;
@@ -72,7 +73,7 @@ module tks_scu
       .clk_i    (clk_sys_i),
       .rst_ni   (rst_sys_ni),
       .rst_no   (rst_sys_n),
-      .pending_o()
+      .pending_o(rst_sys_pending)
   );
 
 
@@ -474,6 +475,7 @@ module tks_scu
       .clk_i         (clk_sys_i),
       .rst_ni        (rst_sys_n),
       .rst_pin_ni    (rst_sys_ni),
+      .rst_pending_i (rst_sys_pending),
       .rst_por_ni    (rst_por_sys_n),
       .cause_cond_i  (sys_cause_cond),
       .cause_clear_i (sys_cause_clear),
@@ -782,5 +784,7 @@ module tks_scu
 `endif
   `TKS_ASSERT(a_pins_drop_on_record, clk_sys_i, rst_sys_n,
               !sys_record_empty |-> !(|brake_sys || |chain_sys))
+  `TKS_ASSERT(a_pins_low_pending, clk_sys_i, rst_sys_ni,
+              rst_sys_pending |-> !(|brake_en_o || |chain_en_o))
 
 endmodule
