@@ -104,12 +104,14 @@ The system domain enters reset two clk_sys cycles after rst_sys_ni falls and
 leaves it two cycles after rst_sys_ni rises. Its reset is asserted from a
 clk_sys flop so that the fault record, which survives a system reset, never
 sees an asynchronous change on its inputs. The output registers of the brake
-and chain drivers are the exception. They are cleared asynchronously by
-rst_sys_ni itself. A rst_sys_ni pulse while clk_sys is stopped is held by a
-flop until clk_sys runs. The system domain then enters reset at the second
-clk_sys edge and leaves it at the fourth, so the encoder ready outputs are low
-after the second, third and fourth edges. The reference domain enters reset asynchronously when
-rst_ref_ni falls and leaves it two clk_ref cycles after it rises.
+and chain drivers and the NMI flag are the exception. They are cleared
+asynchronously by rst_sys_ni itself and load their reset values until the
+system domain has left reset. A rst_sys_ni pulse while clk_sys is stopped is
+held by a flop until clk_sys runs. The system domain then enters reset at the
+second clk_sys edge and leaves it at the fourth, so the encoder ready outputs
+are low after the second, third and fourth edges. The reference domain enters
+reset asynchronously when rst_ref_ni falls and leaves it two clk_ref cycles
+after it rises.
 
 The effect of each reset alone is listed below.
 
@@ -129,13 +131,15 @@ rst_ref_ni   Reference domain, reference registers and lock,   Every other part 
 ============ ================================================= ==================================
 
 After either reset the outputs are de-energized, because the system output
-commands and the reference enable both reset to zero. No port accepts a
-transfer while the logic behind it is in reset. The encoder ready outputs are
-low while the system domain is in reset. An APB access to the reference bank
-is refused at once with PSLVERR while the reference domain is in reset, and
-until two clk_sys cycles after the reference domain has left reset. An APB
-access while the system domain is in reset completes at once with PSLVERR and
-has no effect.
+commands and the reference enable both reset to zero. A rst_sys_ni pulse of
+any length (including one that meets no clk_sys edge or arrives while clk_sys
+is stopped) drives brake_en_o and chain_en_o low at once, and they stay low
+until the next accepted ARM write. No port accepts a transfer while the logic
+behind it is in reset. The encoder ready outputs are low while the system
+domain is in reset. An APB access to the reference bank is refused at once
+with PSLVERR while the reference domain is in reset, and until two clk_sys
+cycles after the reference domain has left reset. An APB access while the
+system domain is in reset completes at once with PSLVERR and has no effect.
 
 Crossings
 ---------
