@@ -105,12 +105,22 @@ set_output_delay -min $sys_out_min -clock clk_sys $sys_outputs
 # Asynchronous pins
 # -----------------------------------------------------------------------------
 
-# These enter two-flop synchronizers or the system reset synchronizer. They
-# are referenced to clk_sys only to bound the path to the first stage.
-set async_inputs [get_ports {rst_sys_ni door_open_i brake_fb_i* chain_fb_i*}]
+# These enter two-flop synchronizers. They are referenced to clk_sys only to
+# bound the path to the first stage.
+set async_inputs [get_ports {door_open_i brake_fb_i* chain_fb_i*}]
 
 set_input_delay -max $sys_in_max -clock clk_sys $async_inputs
 set_input_delay -min $sys_in_min -clock clk_sys $async_inputs
+
+# The system reset sets the request flop and feeds the first stage of the
+# system reset synchronizer, and it clears the driver, armed and NMI flops of
+# the fault manager. Those flops load their reset values until the internal
+# reset has ended, and a request flop released late is masked by the second
+# stage, so no edge of this pin needs timing. The input delay is kept only
+# because check_setup asks for one on every input.
+set_input_delay -max $sys_in_max -clock clk_sys [get_ports rst_sys_ni]
+set_input_delay -min $sys_in_min -clock clk_sys [get_ports rst_sys_ni]
+set_false_path -from [get_ports rst_sys_ni]
 
 # The power-on reset reaches only the clear pins of reset synchronizers in
 # both domains. Assertion is asynchronous by design and both stages retime the
