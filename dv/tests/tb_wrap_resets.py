@@ -1,12 +1,12 @@
 # =============================================================================
-# tb_wrap_resets.py : sequence wrap, backup reset and reset stretch tests
+# tb_wrap_resets.py : sequence wrap, backup reset and reset pulse tests
 # =============================================================================
 
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
 from model.scu import regs_model as model
-from safety_apb import now_ps, resolve
+from safety_apb import LevelMonitor, now_ps, resolve
 from safety_probe import PinWatch, cycles_between, pins_low
 from scu_seq import QUIET_REFERENCE, pins_high
 from tb_env import REG, SYS_PERIOD_PS
@@ -417,12 +417,22 @@ async def reference_state(scu):
     return {name: await scu.read(name) for name in names}
 
 
+async def pause_system_clock(scu):
+    """Stop clk_sys low, a sixth of a period after a falling edge."""
+    await FallingEdge(scu.dut.clk_sys_i)
+    await Timer(SYS_PERIOD_PS // 6, unit="ps")
+    scu.tb.sys_clock.stop()
+
+
+def resume_system_clock(scu):
+    """Restart clk_sys low, so its first rising edge comes half a period later."""
+    scu.tb.sys_clock.start(start_high=False)
+
+
 async def stretched_reset(scu, label, failures, pulse_delay_ps=SYS_PERIOD_PS):
     """Stop clk_sys, pulse rst_sys_ni, restart it and return the ready levels per edge."""
     dut = scu.dut
-    await FallingEdge(dut.clk_sys_i)
-    await Timer(SYS_PERIOD_PS // 6, unit="ps")
-    scu.tb.sys_clock.stop()
+    await pause_system_clock(scu)
     await Timer(pulse_delay_ps, unit="ps")
     ready_before = system_ready_pins(dut)
     dut.rst_sys_ni.value = 0
@@ -436,7 +446,7 @@ async def stretched_reset(scu, label, failures, pulse_delay_ps=SYS_PERIOD_PS):
     if ready_before != (1, 1) or ready_stopped != (1, 1):
         failures.append(f"{label}: encoder ready {ready_before} before and {ready_stopped} "
                         f"while clk_sys was stopped")
-    scu.tb.sys_clock.start(start_high=False)
+    resume_system_clock(scu)
     levels = await ready_edges(dut, READY_WATCH_EDGES)
     scu.regs.reset_system()
     edges = in_reset_edges(levels)
@@ -547,3 +557,177 @@ async def test_reset_stretch_while_clock_stopped(dut):
     for line in failures:
         print("STRETCH FAIL " + line)
     assert not failures, "; ".join(failures)
+
+
+# -----------------------------------------------------------------------------
+# Short system reset pulses while ARMED
+# -----------------------------------------------------------------------------
+
+# Pulses: kind, fall after the anchor (ps), low time (ps). The anchor is a clk_sys
+# rising edge, or for a paused clock the moment clk_sys stops.
+SHORT_RESET_CASES = [
+    ("between edges",   200,  400),
+    ("between edges",   200, 2600),
+    ("between edges",   500, 1000),
+    ("between edges",   800, 2000),
+    ("between edges",  1200,  300),
+    ("between edges",  1200, 1600),
+    ("across one edge",  200, 3100),
+    ("across one edge", 1200, 2000),
+    ("across one edge", 1200, 4600),
+    ("across one edge", 1500, 3000),
+    ("across one edge", 2800,  400),
+    ("across one edge", 2800, 3000),
+    ("clock paused",     300,  500),
+    ("clock paused",     300, 2000),
+    ("clock paused",     300, 4000),
+    ("clock paused",    1500, 1000),
+    ("clock paused",    1500, 4000),
+]
+PAUSE_TAIL_PS = 500
+SHORT_WATCH_EDGES = 8
+ID_VALUE = 0x544B5355
+
+# Edges are counted from the first clk_sys rising edge after the fall. A pulse
+# that no edge sees low is held like one under a stopped clock, so the domain is
+# in reset after edges 2 to 4. A pulse low across one edge may also leave by the
+# running-clock rule, two edges after its rise (edge 3).
+HELD_RESET_EDGES = [2, 3, 4]
+ACROSS_RESET_EDGES = ([2, 3], [2, 3, 4])
+SHORT_EXIT_EDGE = 4
+
+
+class EdgeWatch:
+    """Pins and encoder ready levels read after every clk_sys rising edge."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.edges = []
+        self.changes = LevelMonitor([dut.brake_en_o, dut.chain_en_o], lambda: not pins_low(dut))
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk_sys_i)
+            await ReadOnly()
+            self.edges.append((now_ps(), resolve(dut.brake_en_o), resolve(dut.chain_en_o),
+                               system_ready_pins(dut)))
+
+    def stop(self):
+        self.task.cancel()
+        self.changes.stop()
+
+    def after(self, time_ps):
+        return [edge for edge in self.edges if edge[0] > time_ps]
+
+    def energized_edges(self, time_ps):
+        """Edges after time_ps, counted from 1, at which either driver reads energized."""
+        return [(index + 1, brake, chain)
+                for index, (_, brake, chain, _) in enumerate(self.after(time_ps))
+                if brake or chain]
+
+
+def pin_text(dut):
+    return f"brake 0b{resolve(dut.brake_en_o):02b} chain 0b{resolve(dut.chain_en_o):02b}"
+
+
+async def apply_short_reset(scu, kind, fall_ps, low_ps, label, failures):
+    """Drive one rst_sys_ni pulse and return the time of its fall."""
+    dut = scu.dut
+    scu.apb.abort()
+    if kind == "clock paused":
+        await pause_system_clock(scu)
+    else:
+        await RisingEdge(dut.clk_sys_i)
+    await Timer(fall_ps, unit="ps")
+    fall_time = now_ps()
+    dut.rst_sys_ni.value = 0
+    await Timer(1, unit="ps")
+    if not pins_low(dut):
+        failures.append(f"{label}: {pin_text(dut)} just after rst_sys_ni fell")
+    await Timer(low_ps - 1, unit="ps")
+    dut.rst_sys_ni.value = 1
+    await Timer(1, unit="ps")
+    if not pins_low(dut):
+        failures.append(f"{label}: {pin_text(dut)} just after rst_sys_ni rose")
+    if kind == "clock paused":
+        await Timer(PAUSE_TAIL_PS - 1, unit="ps")
+        resume_system_clock(scu)
+    scu.regs.reset_system()
+    return fall_time
+
+
+async def check_first_access(scu, watch, kind, fall_time, label, failures):
+    """Read ID with its setup phase in the cycle after the exit edge."""
+    dut = scu.dut
+    passed = len(watch.after(fall_time))
+    for _ in range(SHORT_EXIT_EDGE - passed):
+        await RisingEdge(dut.clk_sys_i)
+    result = await scu.apb.read(scu.offset("ID"))
+    if result.error or result.data != ID_VALUE:
+        failures.append(f"{label}: first read of ID after edge {SHORT_EXIT_EDGE} gave "
+                        f"0x{result.data:08x}, PSLVERR {int(result.error)}")
+
+    await ClockCycles(dut.clk_sys_i, SHORT_WATCH_EDGES)
+    levels = [ready for _, _, _, ready in watch.after(fall_time)[:SHORT_WATCH_EDGES]]
+    edges = in_reset_edges(levels)
+    print(f"SHORT {label}: in reset after edges {edges}")
+    allowed = ACROSS_RESET_EDGES if kind == "across one edge" else (HELD_RESET_EDGES,)
+    if edges not in allowed:
+        failures.append(f"{label}: in reset after edges {edges}, expected "
+                        f"{' or '.join(str(item) for item in allowed)}")
+
+
+async def rearm_after_system_reset(scu, label, failures):
+    """Check the records, then system bank, recovery and ARM. Returns once ARM is accepted."""
+    await wait_in_step(scu)
+    await wait_state(scu, model.STAGE1)
+    cause = await scu.read("CAUSE")
+    ref_cause = await scu.read("REF_CAUSE")
+    if cause or ref_cause != REG["REF_CAUSE_NOT_READY"]:
+        failures.append(f"{label}: CAUSE 0x{cause:04x} and REF_CAUSE 0x{ref_cause:03x}, "
+                        f"expected NOT_READY alone")
+
+    await scu.configure({"ENC_CTRL": 0x3 if scu.options.has_enc1 else 0x1})
+    await scu.lock_system()
+    await scu.wait_crc_good()
+    await scu.recover()
+    await scu.preset_positions()
+    await scu.arm()
+
+
+@cocotb.test()
+async def test_short_system_reset_while_armed(dut):
+    scu = await start(dut)
+    failures = []
+    await scu.bring_up()
+
+    for kind, fall_ps, low_ps in SHORT_RESET_CASES:
+        label = f"{kind}, fall at {fall_ps} ps, low {low_ps} ps"
+        assert pins_high(dut), f"{label}: pins not energized before the pulse"
+        watch = EdgeWatch(dut)
+        fall_time = await apply_short_reset(scu, kind, fall_ps, low_ps, label, failures)
+        await check_first_access(scu, watch, kind, fall_time, label, failures)
+        await rearm_after_system_reset(scu, label, failures)
+        watch.stop()
+
+        # every edge from the fall to the accepted ARM
+        energized = watch.energized_edges(fall_time)
+        rises = [round(time - fall_time) for time in watch.changes.rises() if time > fall_time]
+        if energized:
+            edges = ", ".join(f"edge {index} brake 0b{brake:02b} chain 0b{chain:02b}"
+                              for index, brake, chain in energized[:6])
+            failures.append(f"{label}: energized before the ARM: {edges}")
+        elif rises:
+            failures.append(f"{label}: pins rose between edges, {rises[:4]} ps after the fall")
+        print(f"SHORT {label}: {len(watch.after(fall_time))} edges to the ARM, energized at "
+              f"{[index for index, _, _ in energized]}, rises {rises[:4]} ps after the fall")
+
+        # pins back through the command
+        await scu.energize()
+        await scu.wait_pins_high(64)
+
+    for line in failures:
+        print("SHORT FAIL " + line)
+    assert not failures, f"{len(failures)} failures: " + "; ".join(failures)

@@ -17,6 +17,7 @@ GROUPS = {
     "sequence_wrap": ["test_sequence_wrap"],
     "backup_reset": ["test_system_reset_never_delays_backup_reset"],
     "reset_stretch": ["test_reset_stretch_while_clock_stopped"],
+    "short_reset": ["test_short_system_reset_while_armed"],
 }
 
 
