@@ -100,18 +100,19 @@ Clocks and Resets
 Reset Behaviour
 ---------------
 
-The system domain enters reset two clk_sys cycles after rst_sys_ni falls and
-leaves it two cycles after rst_sys_ni rises. Its reset is asserted from a
-clk_sys flop so that the fault record, which survives a system reset, never
-sees an asynchronous change on its inputs. The output registers of the brake
-and chain drivers and the NMI flag are the exception. They are cleared
-asynchronously by rst_sys_ni itself and load their reset values until the
-system domain has left reset. A rst_sys_ni pulse while clk_sys is stopped is
-held by a flop until clk_sys runs. The system domain then enters reset at the
-second clk_sys edge and leaves it at the fourth, so the encoder ready outputs
-are low after the second, third and fourth edges. The reference domain enters
-reset asynchronously when rst_ref_ni falls and leaves it two clk_ref cycles
-after it rises.
+The fall of rst_sys_ni is held by a flop, so that a pulse of any length is
+seen, also one that meets no clk_sys edge or arrives while clk_sys is stopped.
+Counting clk_sys rising edges from the fall, the system domain enters reset at
+the second edge. It leaves reset at the second edge after rst_sys_ni rises, but
+not before the fourth edge after the fall. After a pulse that meets at most one
+edge the encoder ready outputs are therefore low after the second, third and
+fourth edges. The system reset is asserted from a clk_sys flop so that the
+fault record, which survives a system reset, never sees an asynchronous change
+on its inputs. The output registers of the brake and chain drivers and the NMI
+flag are the exception. They are cleared asynchronously by rst_sys_ni itself
+and load their reset values until the system domain has left reset. The
+reference domain enters reset asynchronously when rst_ref_ni falls and leaves
+it two clk_ref cycles after it rises.
 
 The effect of each reset alone is listed below.
 
@@ -867,8 +868,10 @@ It stays high until a write of one to NMI or a system reset, and a reference
 reset leaves it as it is. The stage level and its edge detector are reset only
 by the reference reset, so a system reset during stage one clears nmi_o for
 good, unless the system side had not yet seen the stage level rise (an entry
-while clk_sys was stopped, for example). nmi_o then rises when the system side
-first sees it.
+while clk_sys was stopped, for example). The edge detector holds from the fall
+of rst_sys_ni until the system domain has left reset, so a stage level that
+rises in that time raises nmi_o at the first clk_sys edge after the domain has
+left reset. A fall of the armed level in that time raises no NMI.
 
 The reference reset clears the synchronized levels at once. If the system side
 still sees the armed level high at that moment, nmi_o rises at the next clk_sys
