@@ -44,6 +44,8 @@ RUN = 12
 SLIP = 400
 DRAIN_CYCLES = 100
 RESET_HOLD_EDGES = 3
+SLIP_SAMPLES = 400
+SLIP_STEPS = range(80, 120)
 
 
 # -----------------------------------------------------------------------------
@@ -370,11 +372,12 @@ async def test_not_ready_after_fault_one_edge_later(dut):
 # -----------------------------------------------------------------------------
 
 class NmiWatch:
-    """nmi_o after every clk_sys edge."""
+    """nmi_o and the encoder ready outputs after every clk_sys edge."""
 
     def __init__(self, bench):
         self.bench = bench
         self.levels = []
+        self.ready = []
         self.task = cocotb.start_soon(self._run())
 
     async def _run(self):
@@ -382,7 +385,9 @@ class NmiWatch:
         while True:
             await RisingEdge(dut.clk_sys_i)
             await ReadOnly()
-            self.levels.append((self.bench.cycle, resolve(dut.nmi_o)))
+            cycle = self.bench.cycle
+            self.levels.append((cycle, resolve(dut.nmi_o)))
+            self.ready.append((cycle, (resolve(dut.enc0_ready_o), resolve(dut.enc1_ready_o))))
 
     def stop(self):
         self.task.cancel()
@@ -395,18 +400,12 @@ def slip_plan(bench, count, slip_at):
     return bench.pairs(angles0, angles1)
 
 
-async def nmi_around_reference_reset(dut, case):
-    bench = await start(dut)
-    await still_start(bench, open_window(), sm.MotionConfig(xc_tol=16, xc_debounce=4))
-    await bench.arm()
+def place_slip(bench, count, base):
+    """Slip plan fed to the model from edge base, with the stage entry time.
 
-    # the slip trips DISAGREE, whose launch gives the entry edge exactly; the slip is
-    # moved until the fault summary is launched outside the crossing window
-    count = 400
-    base = bench.cycle + 60
-    entry_time = None
-    plan = slip_plan(bench, count, None)
-    for slip_at in range(80, 120) if case != "no_trip" else ():
+    The slip trips DISAGREE, whose launch gives the entry edge exactly. The slip is
+    moved until the fault summary is launched outside the crossing window."""
+    for slip_at in SLIP_STEPS:
         trial = copy.deepcopy(bench.model)
         launches = len(trial.launches)
         plan = slip_plan(bench, count, slip_at)
@@ -415,13 +414,24 @@ async def nmi_around_reference_reset(dut, case):
         entries, _recorded = entry_outcomes(bench.taken(launch), None)
         if len(entries) == 1:
             bench.model = trial
-            entry_time = bench.ref_edge_time(entries[0])
-            nmi_alone = bench.cycle_of(nmi_rise(entry_time, None, bench.sys_edge_after))
-            break
-    else:
-        if case != "no_trip":
-            raise AssertionError("every slip launches the fault summary in the window")
+            return plan, launch, bench.ref_edge_time(entries[0])
+    raise AssertionError("every slip launches the fault summary in the window")
+
+
+async def nmi_around_reference_reset(dut, case):
+    bench = await start(dut)
+    await still_start(bench, open_window(), sm.MotionConfig(xc_tol=16, xc_debounce=4))
+    await bench.arm()
+
+    count = SLIP_SAMPLES
+    base = bench.cycle + 60
+    entry_time = None
+    if case == "no_trip":
+        plan = slip_plan(bench, count, None)
         bench.feed(plan, base)
+    else:
+        plan, launch, entry_time = place_slip(bench, count, base)
+        nmi_alone = bench.cycle_of(nmi_rise(entry_time, None, bench.sys_edge_after))
     if case in ("after_nmi", "nmi_cleared"):
         reset_edge = nmi_alone + 60
     elif case == "in_flight":
@@ -504,6 +514,300 @@ async def test_nmi_reference_reset_while_armed(dut):
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_nmi_reference_reset_after_clear(dut):
     await nmi_around_reference_reset(dut, "nmi_cleared")
+
+
+# -----------------------------------------------------------------------------
+# NMI around a system reset
+# -----------------------------------------------------------------------------
+
+LONG_PULSE_LEAD = 12
+LONG_PULSE_TAIL = 40
+AFTER_NMI_EDGES = 30
+AFTER_NMI_PULSE = 20
+QUIET_EDGES = 300
+CLEAR_WATCH_EDGES = 50
+REENTRY_LIMIT = 64
+BRIDGE_POLL_LIMIT = 200
+
+
+async def at_time(time_ps, label):
+    delay = time_ps - now_ps()
+    assert delay > 0, f"{label} planned at {time_ps} ps, now {now_ps()} ps"
+    await Timer(delay, unit="ps")
+
+
+def reset_window(bench, fall_ps, rise_ps):
+    """clk_sys edges at which the system domain enters and leaves reset."""
+    first = bench.cycle_of(bench.sys_edge_after(fall_ps))
+    second_after_rise = bench.cycle_of(bench.sys_edge_after(rise_ps)) + 1
+    return first + 1, max(second_after_rise, first + 3)
+
+
+def stage_seen_edge(bench, entry_time):
+    """Second clk_sys edge after the entry edge, where the stage level crosses."""
+    return bench.cycle_of(bench.sys_edge_after(bench.sys_edge_after(entry_time)))
+
+
+async def tripped_bench(dut):
+    """Armed bench with a stream that trips DISAGREE and ends before its launch.
+
+    Returns the bench, the stream, its first edge, the launch cycle and the entry time."""
+    bench = await start(dut)
+    await still_start(bench, open_window(), sm.MotionConfig(xc_tol=16, xc_debounce=4))
+    await bench.arm()
+
+    # the stream stops at the launch, so no sample meets the system reset
+    base = bench.cycle + 60
+    untouched = copy.deepcopy(bench.model)
+    plan, launch, entry_time = place_slip(bench, SLIP_SAMPLES, base)
+    plan = plan[:launch - base]
+    bench.model = untouched
+    launches = len(bench.model.launches)
+    bench.feed(plan, base)
+    first_launch = min(cycle for cycle, _bits in bench.model.launches[launches:])
+    assert first_launch == launch, f"shortened stream launches at {first_launch}, not {launch}"
+    return bench, plan, base, launch, entry_time
+
+
+async def pulse_system_reset(bench, fall_ps, rise_ps, nmi_before=None):
+    """Drive rst_sys_ni low between two absolute times and check nmi_o at its fall."""
+    dut = bench.dut
+    await at_time(fall_ps, "rst_sys_ni fall")
+    if nmi_before is not None:
+        level = resolve(dut.nmi_o)
+        assert level == nmi_before, f"nmi_o {level} just before rst_sys_ni fell"
+    dut.rst_sys_ni.value = 0
+    await Timer(1, unit="ps")
+    level = resolve(dut.nmi_o)
+    assert level == 0, f"nmi_o {level} just after rst_sys_ni fell"
+    await at_time(rise_ps, "rst_sys_ni rise")
+    dut.rst_sys_ni.value = 1
+    bench.scu.regs.reset_system()
+
+
+async def wait_edge(bench, cycle):
+    while bench.cycle < cycle:
+        await RisingEdge(bench.dut.clk_sys_i)
+
+
+def edge_failures(watch, first, last, expected_nmi, entry, exit_edge, has_enc1):
+    """nmi_o and the encoder ready outputs at every edge from first to last."""
+    wrong = []
+    for cycle, level in watch.levels:
+        if first <= cycle <= last and level != expected_nmi(cycle):
+            wrong.append(f"edge {cycle}: nmi_o {level}, expected {expected_nmi(cycle)}")
+    idle = (1, int(has_enc1))
+    for cycle, ready in watch.ready:
+        expected = (0, 0) if entry <= cycle <= exit_edge else idle
+        if first <= cycle <= last and ready != expected:
+            wrong.append(f"edge {cycle}: encoder ready {ready}, expected {expected}")
+    checked = sum(1 for cycle, _level in watch.levels if first <= cycle <= last)
+    assert checked > last - first, f"watch saw {checked} edges from {first} to {last}"
+    return wrong
+
+
+async def check_entry(bench, entry_time, label):
+    """ESC_TIMER against the entry edge the stimulus was planned for."""
+    entry = bench.scu.ref_edges.index_at(entry_time)
+    for _ in range(BRIDGE_POLL_LIMIT):
+        result = await bench.scu.apb.read(bench.scu.offset("ESC_TIMER"))
+        if not result.error:
+            break
+    timer = rm.escalation_timer(entry, result.perform_edge, 0)
+    assert not result.error and result.data == timer, \
+        f"{label}: ESC_TIMER {result.data}, model {timer} for an entry at clk_ref edge {entry}"
+
+
+async def stage_rise_in_system_reset(dut, case):
+    """Stage level crossing while the system domain is held in reset: nmi_o waits for the
+    first clk_sys edge after the domain has left reset."""
+    bench, plan, base, launch, entry_time = await tripped_bench(dut)
+    stage_edge = stage_seen_edge(bench, entry_time)
+    time_of = bench.time_of
+
+    # pulse placed around the edge that brings the stage level across
+    if case == "long":
+        fall = time_of(stage_edge - LONG_PULSE_LEAD) + 1000
+        rise = time_of(stage_edge + LONG_PULSE_TAIL) + 1500
+    elif case == "between_edges":
+        fall = time_of(stage_edge - 2) + 1000
+        rise = fall + 1000
+    else:
+        fall = time_of(stage_edge - 3) + 1500
+        rise = time_of(stage_edge - 2) + 1500
+    entry, exit_edge = reset_window(bench, fall, rise)
+    nmi_edge = exit_edge + 1
+    alone = bench.cycle_of(nmi_rise(entry_time, None, bench.sys_edge_after))
+    assert time_of(launch + 2) < fall < time_of(stage_edge) and stage_edge < exit_edge, \
+        "stage level planned to cross outside the system reset"
+    assert (rise > time_of(stage_edge)) == (case == "long"), \
+        "stage level planned to cross on the wrong side of the rise"
+    dut._log.info("%s: stage level at edge %d, reset from edge %d to %d, NMI from edge %d "
+                  "(edge %d without the reset)", case, stage_edge, entry, exit_edge, nmi_edge,
+                  alone)
+
+    watch = NmiWatch(bench)
+    await bench.play(plan, base)
+    await pulse_system_reset(bench, fall, rise, nmi_before=0)
+    await wait_edge(bench, nmi_edge + 8)
+
+    # NMI register and its clear
+    value = await bench.scu.read("NMI")
+    assert value == 1, f"{case}: NMI reads {value} after the reset"
+    result = await bench.scu.write_raw("NMI", 1)
+    clear_edge = bench.cycle_of(result.access_time)
+    await ClockCycles(dut.clk_sys_i, CLEAR_WATCH_EDGES)
+    watch.stop()
+
+    def expected(cycle):
+        return int(nmi_edge <= cycle < clear_edge)
+
+    wrong = edge_failures(watch, base, bench.cycle - 1, expected, entry, exit_edge,
+                          bench.options.has_enc1)
+    assert not wrong, f"{case}: " + "; ".join(wrong[:8])
+    value = await bench.scu.read("NMI")
+    assert value == 0, f"{case}: NMI reads {value} after the W1C write"
+    await check_entry(bench, entry_time, case)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_nmi_stage_rise_in_long_system_reset(dut):
+    await stage_rise_in_system_reset(dut, "long")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_nmi_stage_rise_after_reset_between_edges(dut):
+    await stage_rise_in_system_reset(dut, "between_edges")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_nmi_stage_rise_after_reset_across_edge(dut):
+    await stage_rise_in_system_reset(dut, "across_edge")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_nmi_system_reset_after_nmi(dut):
+    bench, plan, base, launch, entry_time = await tripped_bench(dut)
+    nmi_edge = bench.cycle_of(nmi_rise(entry_time, None, bench.sys_edge_after))
+    fall = bench.time_of(nmi_edge + AFTER_NMI_EDGES) + 1000
+    rise = bench.time_of(nmi_edge + AFTER_NMI_EDGES + AFTER_NMI_PULSE) + 1500
+    entry, exit_edge = reset_window(bench, fall, rise)
+    last_high = entry - 2
+    dut._log.info("NMI from edge %d, system reset from edge %d to %d", nmi_edge, entry,
+                  exit_edge)
+
+    watch = NmiWatch(bench)
+    await bench.play(plan, base)
+    await pulse_system_reset(bench, fall, rise, nmi_before=1)
+    await wait_edge(bench, exit_edge + QUIET_EDGES)
+    value = await bench.scu.read("NMI")
+    assert value == 0, f"NMI reads {value} after the system reset"
+    await check_entry(bench, entry_time, "after NMI")
+    state = await bench.scu.escalation_state()
+    assert state == rm.STAGE1, f"escalation state {rm.STATE_NAMES.get(state)} after the reset"
+
+    # recovery and a new ARM leave it low
+    scu = bench.scu
+    await scu.configure({"ENC_CTRL": 0x3 if bench.options.has_enc1 else 0x1})
+    await scu.lock_system()
+    await scu.wait_crc_good()
+    await scu.recover()
+    await scu.preset_positions()
+    await scu.arm()
+    state = await scu.escalation_state()
+    assert state == rm.ARMED, f"escalation state {rm.STATE_NAMES.get(state)} after the ARM"
+
+    # the next entry raises it again
+    result = await scu.write_raw("SWTRIP", 1)
+    trip_edge = bench.cycle_of(result.access_time)
+    await wait_edge(bench, trip_edge + REENTRY_LIMIT)
+    watch.stop()
+
+    def expected(cycle):
+        return int(nmi_edge <= cycle <= last_high)
+
+    wrong = edge_failures(watch, base, trip_edge, expected, entry, exit_edge,
+                          bench.options.has_enc1)
+    rises = [cycle for cycle, level in watch.levels if cycle > trip_edge and level]
+    if not rises:
+        wrong.append(f"nmi_o low for {REENTRY_LIMIT} edges after the software trip at edge "
+                     f"{trip_edge}")
+    else:
+        falls = [cycle for cycle, level in watch.levels if cycle > rises[0] and not level]
+        if falls:
+            wrong.append(f"nmi_o fell again at edge {falls[0]} after the new entry")
+    assert not wrong, "; ".join(wrong[:8])
+    value = await scu.read("NMI")
+    assert value == 1, f"NMI reads {value} after the new entry"
+
+
+async def reference_reset_in_system_reset(dut, case):
+    """Reference reset while ARMED, falling while the system domain is held in reset."""
+    bench = await start(dut)
+    await still_start(bench, open_window(), sm.MotionConfig(xc_tol=16, xc_debounce=4))
+    await bench.arm()
+    start_edge = bench.cycle + 10
+    fall = bench.time_of(start_edge) + 1000
+
+    # early in a long pulse, or after a short pulse in the last cycle before the exit
+    if case == "early":
+        reference_fall = bench.time_of(start_edge + 2) + 1500
+        rise = None
+    else:
+        rise = fall + 1000
+        reference_fall = bench.time_of(start_edge + 3) + 1500
+    watch = NmiWatch(bench)
+
+    # the system reset drops the ready level, so ARMED lasts at least two clk_ref
+    # cycles after the fall
+    assert reference_fall < fall + 2 * REF_PERIOD_PS, "reference reset planned after the entry"
+    await at_time(fall, "rst_sys_ni fall")
+    dut.rst_sys_ni.value = 0
+    if rise is not None:
+        await at_time(rise, "rst_sys_ni rise")
+        dut.rst_sys_ni.value = 1
+    await at_time(reference_fall, "rst_ref_ni fall")
+    dut.rst_ref_ni.value = 0
+    await ClockCycles(dut.clk_ref_i, RESET_HOLD_EDGES)
+    await Timer(SYS_PERIOD_PS, unit="ps")
+    dut.rst_ref_ni.value = 1
+    if rise is None:
+        rise = bench.time_of(bench.cycle + 20) + 1500
+        await at_time(rise, "rst_sys_ni rise")
+        dut.rst_sys_ni.value = 1
+    bench.scu.regs.reset_system()
+    entry, exit_edge = reset_window(bench, fall, rise)
+    assert fall < reference_fall < bench.time_of(exit_edge), \
+        "reference reset planned outside the system reset"
+    dut._log.info("%s: system reset from edge %d to %d, reference reset at %d ps", case, entry,
+                  exit_edge, reference_fall)
+
+    await wait_edge(bench, exit_edge + QUIET_EDGES)
+    watch.stop()
+    wrong = edge_failures(watch, start_edge, bench.cycle - 1, lambda cycle: 0, entry, exit_edge,
+                          bench.options.has_enc1)
+    assert not wrong, f"{case}: " + "; ".join(wrong[:8])
+
+    await bench.scu.wait_reference_out_of_reset()
+    value = await bench.scu.read("NMI")
+    assert value == 0, f"{case}: NMI reads {value}"
+    for _ in range(BRIDGE_POLL_LIMIT):
+        result = await bench.scu.apb.read(bench.scu.offset("ESC_STATUS"))
+        if not result.error:
+            break
+    state = result.data & 0x7
+    assert not result.error and state == rm.SAFE, \
+        f"{case}: state {rm.STATE_NAMES.get(state)} after the resets"
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_nmi_reference_reset_early_in_system_reset(dut):
+    await reference_reset_in_system_reset(dut, "early")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_nmi_reference_reset_late_in_system_reset(dut):
+    await reference_reset_in_system_reset(dut, "late")
 
 
 # -----------------------------------------------------------------------------
