@@ -527,6 +527,7 @@ AFTER_NMI_PULSE = 20
 QUIET_EDGES = 300
 CLEAR_WATCH_EDGES = 50
 REENTRY_LIMIT = 64
+AFTER_EXIT_EDGES = 4
 BRIDGE_POLL_LIMIT = 200
 
 
@@ -742,7 +743,8 @@ async def test_nmi_system_reset_after_nmi(dut):
 
 
 async def reference_reset_in_system_reset(dut, case):
-    """Reference reset while ARMED, falling while the system domain is held in reset."""
+    """Reference reset while ARMED, falling while the system domain is held in reset or
+    a few edges after it has left reset."""
     bench = await start(dut)
     await still_start(bench, open_window(), sm.MotionConfig(xc_tol=16, xc_debounce=4))
     await bench.arm()
@@ -750,12 +752,16 @@ async def reference_reset_in_system_reset(dut, case):
     fall = bench.time_of(start_edge) + 1000
 
     # early in a long pulse, or after a short pulse in the last cycle before the exit
+    # or clear of it
     if case == "early":
         reference_fall = bench.time_of(start_edge + 2) + 1500
         rise = None
-    else:
+    elif case == "late":
         rise = fall + 1000
         reference_fall = bench.time_of(start_edge + 3) + 1500
+    else:
+        rise = fall + 1000
+        reference_fall = bench.time_of(start_edge + 4 + AFTER_EXIT_EDGES) + 1500
     watch = NmiWatch(bench)
 
     # the system reset drops the ready level, so ARMED lasts at least two clk_ref
@@ -777,20 +783,25 @@ async def reference_reset_in_system_reset(dut, case):
         dut.rst_sys_ni.value = 1
     bench.scu.regs.reset_system()
     entry, exit_edge = reset_window(bench, fall, rise)
-    assert fall < reference_fall < bench.time_of(exit_edge), \
-        "reference reset planned outside the system reset"
-    dut._log.info("%s: system reset from edge %d to %d, reference reset at %d ps", case, entry,
-                  exit_edge, reference_fall)
+    inside = fall < reference_fall < bench.time_of(exit_edge)
+    assert inside == (case != "after"), "reference reset planned on the wrong side of the exit"
+    nmi_edge = None if inside else bench.cycle_of(bench.sys_edge_after(reference_fall))
+    dut._log.info("%s: system reset from edge %d to %d, reference reset at %d ps, NMI from "
+                  "edge %s", case, entry, exit_edge, reference_fall, nmi_edge)
 
     await wait_edge(bench, exit_edge + QUIET_EDGES)
     watch.stop()
-    wrong = edge_failures(watch, start_edge, bench.cycle - 1, lambda cycle: 0, entry, exit_edge,
+
+    def expected(cycle):
+        return int(nmi_edge is not None and cycle >= nmi_edge)
+
+    wrong = edge_failures(watch, start_edge, bench.cycle - 1, expected, entry, exit_edge,
                           bench.options.has_enc1)
     assert not wrong, f"{case}: " + "; ".join(wrong[:8])
 
     await bench.scu.wait_reference_out_of_reset()
     value = await bench.scu.read("NMI")
-    assert value == 0, f"{case}: NMI reads {value}"
+    assert value == int(not inside), f"{case}: NMI reads {value}"
     for _ in range(BRIDGE_POLL_LIMIT):
         result = await bench.scu.apb.read(bench.scu.offset("ESC_STATUS"))
         if not result.error:
@@ -808,6 +819,11 @@ async def test_nmi_reference_reset_early_in_system_reset(dut):
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_nmi_reference_reset_late_in_system_reset(dut):
     await reference_reset_in_system_reset(dut, "late")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_nmi_reference_reset_after_system_reset(dut):
+    await reference_reset_in_system_reset(dut, "after")
 
 
 # -----------------------------------------------------------------------------
