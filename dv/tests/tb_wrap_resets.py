@@ -588,12 +588,11 @@ PAUSE_TAIL_PS = 500
 SHORT_WATCH_EDGES = 8
 ID_VALUE = 0x544B5355
 
-# Edges are counted from the first clk_sys rising edge after the fall. A pulse
-# that no edge sees low is held like one under a stopped clock, so the domain is
-# in reset after edges 2 to 4. A pulse low across one edge may also leave by the
-# running-clock rule, two edges after its rise (edge 3).
+# Edges are counted from the first clk_sys rising edge after the fall. The
+# domain enters reset at edge 2 and leaves at the second edge after the rise,
+# but not before edge 4, so every pulse here keeps it in reset after edges 2
+# to 4.
 HELD_RESET_EDGES = [2, 3, 4]
-ACROSS_RESET_EDGES = ([2, 3], [2, 3, 4])
 SHORT_EXIT_EDGE = 4
 
 
@@ -658,7 +657,7 @@ async def apply_short_reset(scu, kind, fall_ps, low_ps, label, failures):
     return fall_time
 
 
-async def check_first_access(scu, watch, kind, fall_time, label, failures):
+async def check_first_access(scu, watch, fall_time, label, failures):
     """Read ID with its setup phase in the cycle after the exit edge."""
     dut = scu.dut
     passed = len(watch.after(fall_time))
@@ -673,10 +672,8 @@ async def check_first_access(scu, watch, kind, fall_time, label, failures):
     levels = [ready for _, _, _, ready in watch.after(fall_time)[:SHORT_WATCH_EDGES]]
     edges = in_reset_edges(levels)
     print(f"SHORT {label}: in reset after edges {edges}")
-    allowed = ACROSS_RESET_EDGES if kind == "across one edge" else (HELD_RESET_EDGES,)
-    if edges not in allowed:
-        failures.append(f"{label}: in reset after edges {edges}, expected "
-                        f"{' or '.join(str(item) for item in allowed)}")
+    if edges != HELD_RESET_EDGES:
+        failures.append(f"{label}: in reset after edges {edges}, expected {HELD_RESET_EDGES}")
 
 
 async def rearm_after_system_reset(scu, label, failures):
@@ -708,7 +705,7 @@ async def test_short_system_reset_while_armed(dut):
         assert pins_high(dut), f"{label}: pins not energized before the pulse"
         watch = EdgeWatch(dut)
         fall_time = await apply_short_reset(scu, kind, fall_ps, low_ps, label, failures)
-        await check_first_access(scu, watch, kind, fall_time, label, failures)
+        await check_first_access(scu, watch, fall_time, label, failures)
         await rearm_after_system_reset(scu, label, failures)
         watch.stop()
 
