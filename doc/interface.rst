@@ -867,11 +867,12 @@ stage one from either domain, at the third clk_sys edge after the entry edge.
 It stays high until a write of one to NMI or a system reset, and a reference
 reset leaves it as it is. The stage level and its edge detector are reset only
 by the reference reset, so a system reset during stage one clears nmi_o for
-good, unless the system side had not yet seen the stage level rise (an entry
-while clk_sys was stopped, for example). The edge detector holds from the fall
-of rst_sys_ni until the system domain has left reset, so a stage level that
-rises in that time raises nmi_o at the first clk_sys edge after the domain has
-left reset. A fall of the armed level in that time raises no NMI.
+good once the rise has raised it. The edge detector holds from the fall of
+rst_sys_ni to the first clk_sys edge after the system domain has left reset. A
+rise of the stage level that had not raised nmi_o when rst_sys_ni fell (an
+entry while clk_sys was stopped, for example), or that comes in that time,
+raises nmi_o at that edge. A fall of the armed level in that time raises no
+NMI.
 
 The reference reset clears the synchronized levels at once. If the system side
 still sees the armed level high at that moment, nmi_o rises at the next clk_sys
