@@ -210,6 +210,19 @@ findings, their fixes and the tests that cover them are listed below.
    before a stale condition already due had
    reached the model, and the model accepted a
    recovery at the stage-two tick
+14 A rst_sys_ni pulse that meets fewer than two    High     The reset synchronizer reports its held      test_short_system_reset_while_armed,
+   clk_sys edges, also one while clk_sys pauses,            request, and every flop on the raw pin loads test_nmi_stage_rise_in_long_system_reset,
+   drops brake_en_o and chain_en_o, which rise              its reset value from the fall until the      test_nmi_stage_rise_after_reset_between_edges,
+   again at the next edge with no ARM. The driver,          domain has left reset. The NMI edge detector test_nmi_stage_rise_after_reset_across_edge,
+   armed and NMI flops on the raw pin could leave           holds over the same time. rst_sys_ni is a    test_nmi_system_reset_after_nmi,
+   their clear with D = 1 at any phase, and the             false path                                   test_nmi_reference_reset_early_in_system_reset,
+   constraints timed that release against an input                                                       test_nmi_reference_reset_late_in_system_reset,
+   delay an asynchronous pin never has                                                                   test_nmi_reference_reset_after_system_reset,
+                                                                                                         make synth, make pnr
+15 PRDATA follows PADDR while PSEL is low and in   Medium   The read data of the system bank is gated    test_prdata_zero_while_idle,
+   the setup phase, so an interconnect that ORs             with PSEL and PENABLE at the final AND,      test_prdata_in_system_reads,
+   the read data of its slaves returns wrong data           after the read mux                           test_prdata_zero_in_writes_and_refused_reads,
+                                                                                                         test_prdata_in_bridged_reads, test_prdata_back_to_back
 == =============================================== ======== ============================================ ==============================================
 
 Lockstep Checker Plan Review
