@@ -259,12 +259,15 @@ of `make pnr` lists the Liberty files of each corner for every run, and the
 run fails if OpenROAD reports a library read twice under one name.
 
 On the current RTL, `make synth BLOCK=scu` synthesizes the default build
-hierarchically to 80,521 cells, and the flat synthesis of `make gls BLOCK=scu`
-gives 65,907 cells. Before placement the worst clk_sys setup slack at the slow
-corner is +143 ps (hierarchical) and +276 ps (flat), both on the APB read
-path, the worst hold slack is +31 ps at the fast corner, and clk_ref has more
-than 2.8 ns of setup slack. Recovery, removal and the data pins fed only by a
-reset synchronizer are left to the placed design.
+hierarchically to 80,564 cells, and the flat synthesis of `make gls BLOCK=scu`
+gives 65,511 cells. Before placement the worst clk_sys setup slack at the slow
+corner is +146.5 ps (hierarchical) and +253.3 ps (flat), both on the path from
+psel_i and penable_i to prdata_o through the access decode and the bridge's
+ready and error decision, the worst hold slack is +30.8 ps at the fast corner,
+and clk_ref has more than 2.8 ns of setup slack. Recovery, removal and the data
+pins fed only by a reset synchronizer are left to the placed design. rst_sys_ni
+is not timed, because every flop it clears or sets holds its reset value from
+its fall until the system domain has left reset.
 
 `make gls BLOCK=scu` synthesizes the default build flat and runs one cocotb
 test on the netlist in Icarus Verilog with the platform's cell models, every
@@ -273,8 +276,8 @@ door opened outside the zone, a software trip (through stage two and HALTED)
 and an amplitude fault, and recovers each time, with causes and positions
 checked against the model. The same test then runs on the RTL in Verilator,
 and the target fails unless the trip latencies and the stage-two timing of the
-two runs are equal. The results below were measured on the current RTL, with
-the NMI and monitor reset value changes, and the whole target took 1,185 s.
+two runs are equal. The results below were measured on the current RTL, and
+the whole target took 924 s.
 
 | Item (`make gls BLOCK=scu`)                               | Result            |
 |-----------------------------------------------------------|-------------------|
@@ -290,7 +293,7 @@ engine checks the four driver flops on the netlist.
 
 ## Known Issues
 
-- The default build synthesizes to 80,521 cells (hierarchical) and 65,907
+- The default build synthesizes to 80,564 cells (hierarchical) and 65,511
   (flat), against an expected 30,000 to 45,000. The motion unit, the
   two front ends and the CORDIC channel account for most of it, and their
   sizing has not been revisited.
