@@ -27,18 +27,20 @@ module tks_rst_sync #(
     assign pending_o = 1'b0;
   end else begin : g_sync
     logic request_q;
+    logic request_set_n;
     logic stage_in;
 
     // A reset pulse while clk_i is stopped would never reach the flops, so
-    // it is held in a set flop until the output has asserted. The held
-    // request is masked once the output is low, so the release still takes
-    // two edges after rst_ni rises.
-    //
-    // A release before the output asserts meets D = Q = 1. A later release
-    // meets D = 0 and can leave request_q metastable, which is harmless,
-    // because stage_q[1] masks it until the next edge has loaded 0.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+    // it is held in a set flop until the output has asserted. The set is
+    // masked while the output is asserted, so the flop is released either by
+    // the rise of rst_ni before that, with D = Q = 1, or by the assertion
+    // itself, just after a clock edge and timed as a recovery path. A pulse
+    // that falls while the output is asserted reaches the stages alone and
+    // keeps the output asserted only if it is low at an edge.
+    assign request_set_n = rst_ni || !stage_q[1];
+
+    always_ff @(posedge clk_i or negedge request_set_n) begin
+      if (!request_set_n) begin
         request_q <= 1'b1;
       end else begin
         request_q <= request_q && stage_q[1];
@@ -60,6 +62,9 @@ module tks_rst_sync #(
     // Pending window ends in reset
     `TKS_ASSERT(a_pending_reaches_output, clk_i, 1'b1, pending_o |=> ##1 !rst_no)
     `TKS_ASSERT(a_pending_until_output, clk_i, 1'b1, $fell(pending_o) |-> !rst_no)
+
+    // No request is taken while the output stays asserted
+    `TKS_ASSERT(a_request_free_in_reset, clk_i, 1'b1, !stage_q[1] |=> !request_q || stage_q[1])
   end
 
   assign rst_no = stage_q[1];
