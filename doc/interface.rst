@@ -100,19 +100,23 @@ Clocks and Resets
 Reset Behaviour
 ---------------
 
-The fall of rst_sys_ni is held by a flop, so that a pulse of any length is
-seen, also one that meets no clk_sys edge or arrives while clk_sys is stopped.
-Counting clk_sys rising edges from the fall, the system domain enters reset at
-the second edge. It leaves reset at the second edge after rst_sys_ni rises, but
-not before the fourth edge after the fall. After a pulse that meets at most one
-edge the encoder ready outputs are therefore low after the second, third and
-fourth edges. The system reset is asserted from a clk_sys flop so that the
-fault record, which survives a system reset, never sees an asynchronous change
-on its inputs. The output registers of the brake and chain drivers and the NMI
-flag are the exception. They are cleared asynchronously by rst_sys_ni itself
-and load their reset values until the system domain has left reset. The
-reference domain enters reset asynchronously when rst_ref_ni falls and leaves
-it two clk_ref cycles after it rises.
+rst_sys_ni must stay low for at least 1 ns. Its fall is held by a flop, so that
+a pulse is seen also when it meets no clk_sys edge or arrives while clk_sys is
+stopped. The system domain enters reset at the second clk_sys rising edge after
+the fall. It leaves reset at the fourth edge after the fall, or at the second
+edge after the last edge at which rst_sys_ni is low, whichever is later. After
+a pulse that meets at most one edge the encoder ready outputs are therefore low
+after the second, third and fourth edges. A fall while the domain is in reset
+is not held, so a further pulse that is low at no edge does not move the exit.
+A pulse that falls in the last cycle before the exit edge and is still low at
+that edge starts a new reset, so the domain leaves reset at the exit edge and
+enters it again at the next. The system reset is asserted from a clk_sys flop
+so that the fault record, which survives a system reset, never sees an
+asynchronous change on its inputs. The output registers of the brake and chain
+drivers and the NMI flag are the exception. They are cleared asynchronously by
+rst_sys_ni itself and load their reset values until the system domain has left
+reset. The reference domain enters reset asynchronously when rst_ref_ni falls
+and leaves it two clk_ref cycles after it rises.
 
 The effect of each reset alone is listed below.
 
