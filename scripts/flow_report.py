@@ -18,7 +18,8 @@ WORST_COUNT = 10
 
 # Sections that the timing scripts of a block must have written
 REQUIRED = {
-    "scu": ("tks__wrapper__flops__name:", "tks__crossing__endpoints__from:"),
+    "scu": ("tks__wrapper__flops__name:", "tks__crossing__endpoints__from:",
+            "tks__reset_pin__slack__corner:"),
     "lockstep": ("tks__port_path__count",),
     "foc": ("tks__port_path__count",),
 }
@@ -26,6 +27,8 @@ REQUIRED = {
 LAYOUT_PATHS = {
     "foc": (("trip_ni", "pwm_high_o"), ("trip_ni", "pwm_low_o")),
 }
+# Runs whose late checks time the fall of rst_sys_ni against its minimum low time
+RESET_PIN_RUNS = {"scu": ("top",)}
 RUNS = {
     "scu": ("tks_cordic_atan2", "tks_rma_atan2", "tks_motion", "tks_enc_frontend",
             "tks_regfile", "top"),
@@ -134,6 +137,19 @@ def unit_of(module, top):
     return base if len(scopes) == 1 and base in WRAPPERS else scopes[0]
 
 
+def print_reset_pin(metrics, problems, label):
+    slacks = fields(metrics, "tks__reset_pin__slack__")
+    if set(slacks) != {("WC",), ("BC",)}:
+        problems.append(f"{label}: no rst_sys_ni fall check at both corners")
+        return
+    print(f"rst_sys_ni fall to the D pins of the {metrics['tks__reset_pin__flops']} flops it "
+          f"clears, slack against the minimum low time (ps): "
+          f"WC {slacks[('WC',)]:.1f}, BC {slacks[('BC',)]:.1f}")
+    for (corner,), slack in slacks.items():
+        if slack < 0:
+            problems.append(f"{label}: rst_sys_ni fall misses the minimum low time at {corner}")
+
+
 def synth_summary(block, build, problems):
     stat = load(build / "timing/stat.json")
     metrics = load(build / "timing/timing.json")
@@ -187,6 +203,9 @@ def synth_summary(block, build, problems):
         print(f"Accepted as unconstrained, fed only by a reset synchronizer: {name}")
     problems += [f"check_setup: {line}" for _, line in
                  sorted(fields(metrics, "tks__check_setup__issue__").items())]
+
+    if any(name.startswith("tks__reset_pin__") for name in metrics):
+        print_reset_pin(metrics, problems, "synthesis")
 
     print("\nLiberty files per corner")
     print_liberty(metrics, problems)
@@ -256,6 +275,8 @@ def pnr_summary(block, build, runs, problems):
         print_liberty(metrics, problems)
         if block in LAYOUT_PATHS:
             print_layout_paths(block, run, metrics, problems)
+        if run in RESET_PIN_RUNS.get(block, ()):
+            print_reset_pin(metrics, problems, run)
 
 
 def print_layout_paths(block, run, metrics, problems):

@@ -261,6 +261,12 @@ report_checks -path_delay min -scenes BC -group_path_count 5 -digits 1 \
   > $::env(REPORTS_DIR)/tks_hold_BC.rpt
 check_setup -verbose > $::env(REPORTS_DIR)/tks_check_setup.rpt
 
+# Late block checks, which may change the exceptions, so they come last
+if {$::env(TKS_BLOCK_LATE) ne ""} {
+  set ::env(TKS_RESET_PIN_REPORT) $::env(REPORTS_DIR)/tks_reset_pin
+  source $::env(TKS_BLOCK_LATE)
+}
+
 utl::close_metrics $::env(TKS_METRICS)
 EOF
 
@@ -312,7 +318,7 @@ summarize() {
 
 lay_out() {
   local run=$1 start nickname results logs config flow_run period seconds
-  local flow_seconds sdc keep model unit
+  local flow_seconds sdc keep model unit late
   start=$(date +%s)
   nickname=$(nickname_of "$run")
   results=$build/results/asap7/$nickname/base
@@ -387,8 +393,11 @@ lay_out() {
     echo "pnr: $run, every stage SDC keeps the clear arcs and the trip exceptions"
   fi
 
-  # Signoff timing
-  TKS_PORT_PATHS=$port_paths TKS_METRICS=$build/$run.json "${flow_run[@]}" "${config[@]}" run \
+  # Signoff timing, with the block's late checks in the top run
+  late=""
+  [[ $run == top && -f $root/syn/$block/reset_pin.tcl ]] && late=$root/syn/$block/reset_pin.tcl
+  TKS_BLOCK_LATE=$late TKS_PORT_PATHS=$port_paths TKS_METRICS=$build/$run.json \
+    "${flow_run[@]}" "${config[@]}" run \
     RUN_SCRIPT="$build/final_timing.tcl" RUN_LOG_NAME_STEM=tks_final \
     > "$build/$run.timing.log" 2>&1 || fail "signoff timing of $run failed, see $build/$run.timing.log"
 

@@ -99,6 +99,7 @@ fi
 
 echo "synth: static timing at WC and BC"
 TKS_TIMING_DIR=$timing TKS_BLOCK_TIMING=$root/syn/$block/timing.tcl \
+  TKS_BLOCK_LATE=$root/syn/$block/reset_pin.tcl \
   "${flow[@]}" run RUN_SCRIPT="$root/scripts/synth_timing.tcl" RUN_LOG_NAME_STEM=tks_timing \
   > "$build/timing.log" 2>&1 || fail "static timing failed, see $build/timing.log"
 

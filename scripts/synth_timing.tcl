@@ -105,5 +105,11 @@ report_checks -path_delay max -scenes WC -group_path_count 10 -endpoint_path_cou
 report_checks -path_delay min -scenes BC -group_path_count 10 -endpoint_path_count 1 \
   -digits 1 > $out/hold_BC.rpt
 
+# Late block checks, which may change the exceptions, so they come last
+if {[file exists $::env(TKS_BLOCK_LATE)]} {
+  set ::env(TKS_RESET_PIN_REPORT) $out/reset_pin
+  source $::env(TKS_BLOCK_LATE)
+}
+
 utl::metric_integer "tks__timing__complete" 1
 utl::close_metrics $out/timing.json
