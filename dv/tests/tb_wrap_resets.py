@@ -563,22 +563,23 @@ async def test_reset_stretch_while_clock_stopped(dut):
 # Short system reset pulses while ARMED
 # -----------------------------------------------------------------------------
 
-# Pulses: kind, fall after the anchor (ps), low time (ps). The anchor is a clk_sys
-# rising edge, or for a paused clock the moment clk_sys stops.
+# Pulses: kind, fall after the anchor (ps), low time (ps), from the 1 ns minimum
+# low time up. The anchor is a clk_sys rising edge, or for a paused clock the
+# moment clk_sys stops.
 SHORT_RESET_CASES = [
-    ("between edges",   200,  400),
+    ("between edges",   200, 1000),
     ("between edges",   200, 2600),
     ("between edges",   500, 1000),
     ("between edges",   800, 2000),
-    ("between edges",  1200,  300),
+    ("between edges",  1200, 1000),
     ("between edges",  1200, 1600),
     ("across one edge",  200, 3100),
     ("across one edge", 1200, 2000),
     ("across one edge", 1200, 4600),
     ("across one edge", 1500, 3000),
-    ("across one edge", 2800,  400),
+    ("across one edge", 2800, 1000),
     ("across one edge", 2800, 3000),
-    ("clock paused",     300,  500),
+    ("clock paused",     300, 1000),
     ("clock paused",     300, 2000),
     ("clock paused",     300, 4000),
     ("clock paused",    1500, 1000),
