@@ -102,21 +102,20 @@ Reset Behaviour
 
 rst_sys_ni must stay low for at least 1 ns. Its fall is held by a flop, so that
 a pulse is seen also when it meets no clk_sys edge or arrives while clk_sys is
-stopped. The system domain enters reset at the second clk_sys rising edge after
-the fall. It leaves reset at the fourth edge after the fall, or at the second
-edge after the last edge at which rst_sys_ni is low, whichever is later. After
-a pulse that meets at most one edge the encoder ready outputs are therefore low
-after the second, third and fourth edges. A fall while the domain is in reset
-is not held, so a further pulse that is low at no edge does not move the exit.
-A pulse that falls in the last cycle before the exit edge and is still low at
-that edge starts a new reset, so the domain leaves reset at the exit edge and
-enters it again at the next. The system reset is asserted from a clk_sys flop
-so that the fault record, which survives a system reset, never sees an
-asynchronous change on its inputs. The output registers of the brake and chain
-drivers and the NMI flag are the exception. They are cleared asynchronously by
-rst_sys_ni itself and load their reset values until the system domain has left
-reset. The reference domain enters reset asynchronously when rst_ref_ni falls
-and leaves it two clk_ref cycles after it rises.
+stopped. Counting clk_sys rising edges from that fall, the system domain enters
+reset at the second edge. It leaves reset at the first edge, from the fourth
+on, that follows an edge at which rst_sys_ni is high. A further fall before
+that edge is not held again, so a further pulse that is low at no edge does not
+move the exit. After a pulse that meets at most one edge the encoder ready
+outputs are therefore low after the second, third and fourth edges. If
+rst_sys_ni is low again at the exit edge, its fall starts a new reset, and the
+domain enters reset again at the next edge. The system reset is asserted from a
+clk_sys flop so that the fault record, which survives a system reset, never
+sees an asynchronous change on its inputs. The output registers of the brake
+and chain drivers and the NMI flag are the exception. They are cleared
+asynchronously by rst_sys_ni itself and load their reset values until the
+system domain has left reset. The reference domain enters reset asynchronously
+when rst_ref_ni falls and leaves it two clk_ref cycles after it rises.
 
 The effect of each reset alone is listed below.
 
@@ -450,8 +449,8 @@ Encoder Front End
 -----------------
 
 Each front end accepts a sample when valid and ready are both high. Ready is
-high whenever the system domain is out of reset, so one sample per cycle is
-always accepted, on both encoders at once. While its encoder is disabled
+high from the first clk_sys edge after the system domain has left reset, so
+one sample per cycle is always accepted, on both encoders at once. While its encoder is disabled
 (ENC_CTRL) a front end accepts and discards samples and presents no condition.
 
 The trim of each component s (sine or cosine) with offset o and gain g is
