@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
 from model.scu import regs_model as model
-from safety_apb import LevelMonitor, now_ps, resolve
+from safety_apb import EdgeCounter, LevelMonitor, now_ps, resolve
 from safety_probe import PinWatch, cycles_between, pins_low
 from scu_seq import QUIET_REFERENCE, pins_high
 from tb_env import REG, SYS_PERIOD_PS
@@ -677,6 +677,20 @@ async def check_first_access(scu, watch, fall_time, label, failures):
         failures.append(f"{label}: in reset after edges {edges}, expected {HELD_RESET_EDGES}")
 
 
+def check_low_until_arm(watch, fall_time, label, failures):
+    """Pins low at every edge and between edges from fall_time to the end of the watch."""
+    energized = watch.energized_edges(fall_time)
+    rises = [round(time - fall_time) for time in watch.changes.rises() if time > fall_time]
+    if energized:
+        edges = ", ".join(f"edge {index} brake 0b{brake:02b} chain 0b{chain:02b}"
+                          for index, brake, chain in energized[:6])
+        failures.append(f"{label}: energized before the ARM: {edges}")
+    elif rises:
+        failures.append(f"{label}: pins rose between edges, {rises[:4]} ps after the fall")
+    return (f"{len(watch.after(fall_time))} edges to the ARM, energized at "
+            f"{[index for index, _, _ in energized]}, rises {rises[:4]} ps after the fall")
+
+
 async def rearm_after_system_reset(scu, label, failures):
     """Check the records, then system bank, recovery and ARM. Returns once ARM is accepted."""
     await wait_in_step(scu)
@@ -711,16 +725,8 @@ async def test_short_system_reset_while_armed(dut):
         watch.stop()
 
         # every edge from the fall to the accepted ARM
-        energized = watch.energized_edges(fall_time)
-        rises = [round(time - fall_time) for time in watch.changes.rises() if time > fall_time]
-        if energized:
-            edges = ", ".join(f"edge {index} brake 0b{brake:02b} chain 0b{chain:02b}"
-                              for index, brake, chain in energized[:6])
-            failures.append(f"{label}: energized before the ARM: {edges}")
-        elif rises:
-            failures.append(f"{label}: pins rose between edges, {rises[:4]} ps after the fall")
-        print(f"SHORT {label}: {len(watch.after(fall_time))} edges to the ARM, energized at "
-              f"{[index for index, _, _ in energized]}, rises {rises[:4]} ps after the fall")
+        summary = check_low_until_arm(watch, fall_time, label, failures)
+        print(f"SHORT {label}: {summary}")
 
         # pins back through the command
         await scu.energize()
@@ -728,4 +734,176 @@ async def test_short_system_reset_while_armed(dut):
 
     for line in failures:
         print("SHORT FAIL " + line)
+    assert not failures, f"{len(failures)} failures: " + "; ".join(failures)
+
+
+# -----------------------------------------------------------------------------
+# Pairs of reset pulses while ARMED
+# -----------------------------------------------------------------------------
+
+# Times are (edge, ps after that edge), with edges counted from the first fall
+# and edge 0 the anchor edge before it. Every pair starts with the same short
+# pulse, low at no edge. A pause stops clk_sys low after its edge and restarts
+# it, so the next rising edge comes PAUSE_PS + half a period later.
+FIRST_PULSE = ((0, 300), (0, 1300))
+PAUSE_STOP_PS = 2000
+PAUSE_PS = 5000
+PAIR_WATCH_EDGES = 12
+
+# Second pulse: kind, fall, rise, edge before the pause, edges at which
+# rst_sys_ni is low, accepted last edges with the encoder ready outputs low.
+# Two entries in the last column mark an outcome the datasheet leaves open: a
+# second fall between edges 1 and 2 may or may not restart the count of four.
+# A restart leaves reset at edge 4 and enters again at edge 5, which the ready
+# flops never show, so they read low from edge 2 to the second exit.
+PAIR_CASES = [
+    ("held",     (0, 1600), (0, 2700), None, [],           [4]),
+    ("held",     (1,  500), (1, 1700), None, [],           [4, 5]),
+    ("held",     (0, 1600), (2, 1000), None, [1, 2],       [4]),
+    ("held",     (1, 1500), (2, 1500), None, [2],          [4, 5]),
+    ("held",     (1, 1500), (3, 1000), None, [2, 3],       [5]),
+    ("in reset", (2,  500), (2, 2000), None, [],           [4]),
+    ("in reset", (3,  300), (3, 2500), None, [],           [4]),
+    ("in reset", (2, 1000), (3, 1000), None, [3],          [5]),
+    ("in reset", (2, 1000), (4, 1000), None, [3, 4],       [6]),
+    ("in reset", (2, 1000), (6, 1000), None, [3, 4, 5, 6], [8]),
+    ("restart",  (3, 1500), (4, 1000), None, [4],          [7]),
+    ("restart",  (3, 1500), (5, 1000), None, [4, 5],       [7]),
+    ("restart",  (3, 1500), (6, 1000), None, [4, 5, 6],    [8]),
+    ("held",     (0, 1600), (2, 1000), 2,    [1, 2],       [4]),
+    ("in reset", (2, 2500), (2, 4500), 2,    [],           [4]),
+    ("in reset", (2, 3000), (3, 1000), 2,    [3],          [5]),
+    ("in reset", (2, 3000), (4, 1000), 2,    [3, 4],       [6]),
+    ("in reset", (3, 1000), (3, 4000), 3,    [],           [4]),
+    ("in reset", (3, 3000), (3, 5000), 3,    [],           [4]),
+    ("restart",  (3, 3000), (4, 1000), 3,    [4],          [7]),
+    ("restart",  (3, 3000), (5, 1000), 3,    [4, 5],       [7]),
+]
+
+
+def pair_label(kind, fall, rise, pause):
+    label = f"{kind}, fall {fall[0]}+{fall[1]} ps, rise {rise[0]}+{rise[1]} ps"
+    if pause is not None:
+        label += f", paused after edge {pause}"
+    return label
+
+
+def pair_events(fall, rise, pause):
+    (first_fall, first_rise) = FIRST_PULSE
+    events = [(*first_fall, "fall"), (*first_rise, "rise"), (*fall, "fall"), (*rise, "rise")]
+    if pause is not None:
+        events += [(pause, PAUSE_STOP_PS, "stop"), (pause, PAUSE_STOP_PS + PAUSE_PS, "resume")]
+    return sorted(events, key=lambda event: (event[0], event[1]))
+
+
+async def drive_pulse_pair(scu, counter, base, events, label, failures):
+    """Drive events at their edge offsets and return the time of each."""
+    dut = scu.dut
+    times = []
+    for edge, offset, action in events:
+        await counter.wait_for(base + edge)
+        target = counter.time_of(base + edge) + offset
+        if target < now_ps():
+            raise AssertionError(f"{label}: {action} at {edge}+{offset} ps is already past")
+        if target > now_ps():
+            await Timer(target - now_ps(), unit="ps")
+        times.append((action, now_ps()))
+        if action == "fall":
+            dut.rst_sys_ni.value = 0
+            await Timer(1, unit="ps")
+            if not pins_low(dut):
+                failures.append(f"{label}: {pin_text(dut)} just after the fall at {edge}+"
+                                f"{offset} ps")
+        elif action == "rise":
+            dut.rst_sys_ni.value = 1
+        elif action == "stop":
+            scu.tb.sys_clock.stop()
+        else:
+            resume_system_clock(scu)
+    return times
+
+
+def low_edges(edges, times):
+    """Edges (from 1) at which rst_sys_ni was low."""
+    pulses = list(zip([time for action, time in times if action == "fall"],
+                      [time for action, time in times if action == "rise"]))
+    return [index + 1 for index, (time, _, _, _) in enumerate(edges)
+            if any(fall < time < rise for fall, rise in pulses)]
+
+
+async def read_id_after_edge(scu, counter, edge, expect_error, label, failures):
+    """Read ID with its setup phase in the cycle after the given edge."""
+    # a step past the edge lets the counter take an edge that has just come
+    await Timer(1, unit="ps")
+    await counter.wait_for(edge)
+    result = await scu.apb.read(scu.offset("ID"))
+    if result.setup_time != counter.time_of(edge + 1):
+        raise AssertionError(f"{label}: read of ID not started in the cycle after its edge")
+    if expect_error and not result.error:
+        failures.append(f"{label}: read of ID in reset completed without PSLVERR")
+    elif not expect_error and (result.error or result.data != ID_VALUE):
+        failures.append(f"{label}: read of ID after the exit gave 0x{result.data:08x}, "
+                        f"PSLVERR {int(result.error)}")
+
+
+@cocotb.test()
+async def test_reset_pulse_pairs_while_armed(dut):
+    scu = await start(dut)
+    failures = []
+    await scu.bring_up()
+    counter = EdgeCounter(dut.clk_sys_i)
+
+    for kind, fall, rise, pause, low, exits in PAIR_CASES:
+        label = pair_label(kind, fall, rise, pause)
+        assert pins_high(dut), f"{label}: pins not energized before the pair"
+        scu.apb.abort()
+        watch = EdgeWatch(dut)
+        await RisingEdge(dut.clk_sys_i)
+        await Timer(1, unit="ps")
+        base = counter.count
+        events = pair_events(fall, rise, pause)
+        stimulus = cocotb.start_soon(drive_pulse_pair(scu, counter, base, events, label,
+                                                      failures))
+
+        # one read ending in the last reset cycle, one more at the entry where it fits
+        first_exit, last_exit = min(exits), max(exits)
+        reset_reads = sorted({ENTRY_EDGE, first_exit - 2})
+        if len(reset_reads) == 2 and reset_reads[1] - reset_reads[0] < 2:
+            reset_reads = reset_reads[1:]
+        for edge in reset_reads:
+            await read_id_after_edge(scu, counter, base + edge, True, label, failures)
+        await read_id_after_edge(scu, counter, base + last_exit, False, label, failures)
+        times = await stimulus
+        scu.regs.reset_system()
+
+        # ready levels per edge, from the first fall
+        first_fall = times[0][1]
+        await counter.wait_for(base + PAIR_WATCH_EDGES + 1)
+        edges = watch.after(first_fall)[:PAIR_WATCH_EDGES]
+        met = low_edges(edges, times)
+        if met != low:
+            raise AssertionError(f"{label}: rst_sys_ni low at edges {met}, planned {low}")
+        levels = [ready for _, _, _, ready in edges]
+        in_reset = in_reset_edges(levels)
+        mixed = [index + 1 for index, level in enumerate(levels) if level not in ((0, 0), (1, 1))]
+        accepted = [list(range(ENTRY_EDGE, exit + 1)) for exit in exits]
+        note = " (exit left open by the datasheet)" if len(exits) > 1 else ""
+        print(f"PAIR {label}: low at edges {met}, in reset after edges {in_reset}{note}")
+        if mixed:
+            failures.append(f"{label}: encoder ready outputs differ after edges {mixed}")
+        if in_reset not in accepted:
+            failures.append(f"{label}: in reset after edges {in_reset}, expected "
+                            f"{' or '.join(str(span) for span in accepted)}")
+
+        # pins held low up to the ARM, then back through the command
+        await rearm_after_system_reset(scu, label, failures)
+        watch.stop()
+        summary = check_low_until_arm(watch, first_fall, label, failures)
+        print(f"PAIR {label}: {summary}")
+        await scu.energize()
+        await scu.wait_pins_high(64)
+
+    counter.stop()
+    for line in failures:
+        print("PAIR FAIL " + line)
     assert not failures, f"{len(failures)} failures: " + "; ".join(failures)

@@ -18,6 +18,7 @@ GROUPS = {
     "backup_reset": ["test_system_reset_never_delays_backup_reset"],
     "reset_stretch": ["test_reset_stretch_while_clock_stopped"],
     "short_reset": ["test_short_system_reset_while_armed"],
+    "reset_pulse_pairs": ["test_reset_pulse_pairs_while_armed"],
 }
 
 
