@@ -751,33 +751,31 @@ PAUSE_PS = 5000
 PAIR_WATCH_EDGES = 12
 
 # Second pulse: kind, fall, rise, edge before the pause, edges at which
-# rst_sys_ni is low, accepted last edges with the encoder ready outputs low.
-# Two entries in the last column mark an outcome the datasheet leaves open: a
-# second fall between edges 1 and 2 may or may not restart the count of four.
-# A restart leaves reset at edge 4 and enters again at edge 5, which the ready
-# flops never show, so they read low from edge 2 to the second exit.
+# rst_sys_ni is low, last edge with the encoder ready outputs low. A restart
+# leaves reset at edge 4 and enters again at edge 5, which the ready flops never
+# show, so they read low from edge 2 to the second exit.
 PAIR_CASES = [
-    ("held",     (0, 1600), (0, 2700), None, [],           [4]),
-    ("held",     (1,  500), (1, 1700), None, [],           [4, 5]),
-    ("held",     (0, 1600), (2, 1000), None, [1, 2],       [4]),
-    ("held",     (1, 1500), (2, 1500), None, [2],          [4, 5]),
-    ("held",     (1, 1500), (3, 1000), None, [2, 3],       [5]),
-    ("in reset", (2,  500), (2, 2000), None, [],           [4]),
-    ("in reset", (3,  300), (3, 2500), None, [],           [4]),
-    ("in reset", (2, 1000), (3, 1000), None, [3],          [5]),
-    ("in reset", (2, 1000), (4, 1000), None, [3, 4],       [6]),
-    ("in reset", (2, 1000), (6, 1000), None, [3, 4, 5, 6], [8]),
-    ("restart",  (3, 1500), (4, 1000), None, [4],          [7]),
-    ("restart",  (3, 1500), (5, 1000), None, [4, 5],       [7]),
-    ("restart",  (3, 1500), (6, 1000), None, [4, 5, 6],    [8]),
-    ("held",     (0, 1600), (2, 1000), 2,    [1, 2],       [4]),
-    ("in reset", (2, 2500), (2, 4500), 2,    [],           [4]),
-    ("in reset", (2, 3000), (3, 1000), 2,    [3],          [5]),
-    ("in reset", (2, 3000), (4, 1000), 2,    [3, 4],       [6]),
-    ("in reset", (3, 1000), (3, 4000), 3,    [],           [4]),
-    ("in reset", (3, 3000), (3, 5000), 3,    [],           [4]),
-    ("restart",  (3, 3000), (4, 1000), 3,    [4],          [7]),
-    ("restart",  (3, 3000), (5, 1000), 3,    [4, 5],       [7]),
+    ("held",     (0, 1600), (0, 2700), None, [],           4),
+    ("held",     (1,  500), (1, 1700), None, [],           4),
+    ("held",     (0, 1600), (2, 1000), None, [1, 2],       4),
+    ("held",     (1, 1500), (2, 1500), None, [2],          4),
+    ("held",     (1, 1500), (3, 1000), None, [2, 3],       5),
+    ("in reset", (2,  500), (2, 2000), None, [],           4),
+    ("in reset", (3,  300), (3, 2500), None, [],           4),
+    ("in reset", (2, 1000), (3, 1000), None, [3],          5),
+    ("in reset", (2, 1000), (4, 1000), None, [3, 4],       6),
+    ("in reset", (2, 1000), (6, 1000), None, [3, 4, 5, 6], 8),
+    ("restart",  (3, 1500), (4, 1000), None, [4],          7),
+    ("restart",  (3, 1500), (5, 1000), None, [4, 5],       7),
+    ("restart",  (3, 1500), (6, 1000), None, [4, 5, 6],    8),
+    ("held",     (0, 1600), (2, 1000), 2,    [1, 2],       4),
+    ("in reset", (2, 2500), (2, 4500), 2,    [],           4),
+    ("in reset", (2, 3000), (3, 1000), 2,    [3],          5),
+    ("in reset", (2, 3000), (4, 1000), 2,    [3, 4],       6),
+    ("in reset", (3, 1000), (3, 4000), 3,    [],           4),
+    ("in reset", (3, 3000), (3, 5000), 3,    [],           4),
+    ("restart",  (3, 3000), (4, 1000), 3,    [4],          7),
+    ("restart",  (3, 3000), (5, 1000), 3,    [4, 5],       7),
 ]
 
 
@@ -853,7 +851,7 @@ async def test_reset_pulse_pairs_while_armed(dut):
     await scu.bring_up()
     counter = EdgeCounter(dut.clk_sys_i)
 
-    for kind, fall, rise, pause, low, exits in PAIR_CASES:
+    for kind, fall, rise, pause, low, exit_edge in PAIR_CASES:
         label = pair_label(kind, fall, rise, pause)
         assert pins_high(dut), f"{label}: pins not energized before the pair"
         scu.apb.abort()
@@ -866,13 +864,12 @@ async def test_reset_pulse_pairs_while_armed(dut):
                                                       failures))
 
         # one read ending in the last reset cycle, one more at the entry where it fits
-        first_exit, last_exit = min(exits), max(exits)
-        reset_reads = sorted({ENTRY_EDGE, first_exit - 2})
+        reset_reads = sorted({ENTRY_EDGE, exit_edge - 2})
         if len(reset_reads) == 2 and reset_reads[1] - reset_reads[0] < 2:
             reset_reads = reset_reads[1:]
         for edge in reset_reads:
             await read_id_after_edge(scu, counter, base + edge, True, label, failures)
-        await read_id_after_edge(scu, counter, base + last_exit, False, label, failures)
+        await read_id_after_edge(scu, counter, base + exit_edge, False, label, failures)
         times = await stimulus
         scu.regs.reset_system()
 
@@ -886,14 +883,12 @@ async def test_reset_pulse_pairs_while_armed(dut):
         levels = [ready for _, _, _, ready in edges]
         in_reset = in_reset_edges(levels)
         mixed = [index + 1 for index, level in enumerate(levels) if level not in ((0, 0), (1, 1))]
-        accepted = [list(range(ENTRY_EDGE, exit + 1)) for exit in exits]
-        note = " (exit left open by the datasheet)" if len(exits) > 1 else ""
-        print(f"PAIR {label}: low at edges {met}, in reset after edges {in_reset}{note}")
+        expected = list(range(ENTRY_EDGE, exit_edge + 1))
+        print(f"PAIR {label}: low at edges {met}, in reset after edges {in_reset}")
         if mixed:
             failures.append(f"{label}: encoder ready outputs differ after edges {mixed}")
-        if in_reset not in accepted:
-            failures.append(f"{label}: in reset after edges {in_reset}, expected "
-                            f"{' or '.join(str(span) for span in accepted)}")
+        if in_reset != expected:
+            failures.append(f"{label}: in reset after edges {in_reset}, expected {expected}")
 
         # pins held low up to the ARM, then back through the command
         await rearm_after_system_reset(scu, label, failures)
