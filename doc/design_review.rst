@@ -218,8 +218,8 @@ findings, their fixes and the tests that cover them are listed below.
    their clear with D = 1 at any phase, and the             set is masked while the internal reset is    test_nmi_reference_reset_early_in_system_reset,
    constraints timed that release against an input          asserted. rst_sys_ni has a minimum low time  test_nmi_reference_reset_late_in_system_reset,
    delay an asynchronous pin never has. A second            of 1 ns, and the fall's path to the D pins   test_nmi_reference_reset_after_system_reset,
-   pulse ending at the exit edge could release the          is timed against it instead of a clock       make synth and make pnr (rst_sys_ni fall check)
-   request flop unmasked, and a pulse shorter than
+   pulse ending at the exit edge could release the          is timed against it instead of a clock       test_reset_pulse_pairs_while_armed,
+   request flop unmasked, and a pulse shorter than                                                       make synth and make pnr (rst_sys_ni fall check)
    the fall's path to the D pins could still
    reload the drivers
 15 PRDATA follows PADDR while PSEL is low and in   Medium   The read data of the system bank is gated    test_prdata_zero_while_idle,
