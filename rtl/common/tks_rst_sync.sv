@@ -27,44 +27,41 @@ module tks_rst_sync #(
     assign pending_o = 1'b0;
   end else begin : g_sync
     logic request_q;
-    logic request_set_n;
+    logic request_held;
     logic stage_in;
 
     // A reset pulse while clk_i is stopped would never reach the flops, so
-    // it is held in a set flop until the output has asserted. The set is
-    // masked while the output is asserted, so the flop is released either by
-    // the rise of rst_ni before that, with D = Q = 1, or by the assertion
-    // itself, just after a clock edge and timed as a recovery path. A pulse
-    // that falls while the output is asserted reaches the stages alone and
-    // keeps the output asserted only if it is low at an edge.
-    assign request_set_n = rst_ni || !stage_q[1];
+    // it is held in a set flop until the output has asserted. The request is
+    // kept while either stage is high and cleared only while both are low, so
+    // the pin can release the set with D different from Q only then. The
+    // second stage stays low for the cycle after such a release, which masks
+    // a metastable request until it has settled. A request held in the last
+    // cycle of a reset starts the next one.
+    assign request_held = request_q && (stage_q[1] || stage_q[0]);
 
-    always_ff @(posedge clk_i or negedge request_set_n) begin
-      if (!request_set_n) begin
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
         request_q <= 1'b1;
       end else begin
-        request_q <= request_q && stage_q[1];
+        request_q <= request_held;
       end
     end
 
     // Both edges of the reset pass the two flops, so the domain behind this
     // reset never sees an asynchronous change.
     assign pending_o = request_q && stage_q[1];
-    assign stage_in  = rst_ni && !pending_o;
+    assign stage_in  = rst_ni && !request_held;
 
     always_ff @(posedge clk_i) begin
       stage_q <= {stage_q[0], stage_in};
     end
 
     // Held request reaches the stages
-    `TKS_ASSERT(a_request_enters_stages, clk_i, 1'b1, pending_o |=> !stage_q[0])
+    `TKS_ASSERT(a_request_enters_stages, clk_i, 1'b1, request_held |=> !stage_q[0])
 
     // Pending window ends in reset
     `TKS_ASSERT(a_pending_reaches_output, clk_i, 1'b1, pending_o |=> ##1 !rst_no)
     `TKS_ASSERT(a_pending_until_output, clk_i, 1'b1, $fell(pending_o) |-> !rst_no)
-
-    // No request is taken while the output stays asserted
-    `TKS_ASSERT(a_request_free_in_reset, clk_i, 1'b1, !stage_q[1] |=> !request_q || stage_q[1])
   end
 
   assign rst_no = stage_q[1];
