@@ -104,13 +104,16 @@ rst_sys_ni must stay low for at least 1 ns. Its fall is held by a flop, so that
 a pulse is seen also when it meets no clk_sys edge or arrives while clk_sys is
 stopped. Counting clk_sys rising edges from that fall, the system domain enters
 reset at the second edge. It leaves reset at the first edge, from the fourth
-on, that follows an edge at which rst_sys_ni is high. A further fall before
-that edge is not held again, so a further pulse that is low at no edge does not
-move the exit. After a pulse that meets at most one edge the encoder ready
-outputs are therefore low after the second, third and fourth edges. If
-rst_sys_ni is low again at the exit edge, its fall starts a new reset, and the
-domain enters reset again at the next edge. The system reset is asserted from a
-clk_sys flop so that the fault record, which survives a system reset, never
+on, that follows an edge at which rst_sys_ni is high. After a pulse that meets
+at most one edge the encoder ready outputs are therefore low after the second,
+third and fourth edges. A further fall before the last cycle of the reset is
+not held, so a further pulse that is low at no edge does not move the exit. A
+further fall in the last cycle, the one that ends with the exit edge, is held
+and starts a new reset by the same rule, so the domain leaves reset at the exit
+edge and enters it again at the next. A rise within about 0.1 ns before the
+edge that begins the last cycle can be taken either way, as a rise before that
+edge or as a further fall in the last cycle. The system reset is asserted from
+a clk_sys flop so that the fault record, which survives a system reset, never
 sees an asynchronous change on its inputs. The output registers of the brake
 and chain drivers and the NMI flag are the exception. They are cleared
 asynchronously by rst_sys_ni itself and load their reset values until the
