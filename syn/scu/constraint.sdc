@@ -114,10 +114,10 @@ set_input_delay -min $sys_in_min -clock clk_sys $async_inputs
 
 # The system reset sets the request flop and feeds the first stage of the
 # system reset synchronizer, and it clears the driver, armed and NMI flops of
-# the fault manager. The request flop is released by the pin only before the
-# internal reset asserts, with D = Q, and the cleared flops load their reset
-# values until the internal reset has ended, so no clock edge constrains this
-# pin. What it must meet instead is its minimum low time of 1 ns, through the
+# the fault manager. The request flop can meet D different from Q at its
+# release only while both synchronizer stages are low, which masks it for a
+# cycle, and the cleared flops load their reset values until the internal
+# reset has ended, so no clock edge constrains this pin. What it must meet instead is its minimum low time of 1 ns, through the
 # request flop's set arc to the D pins of the cleared flops, which
 # syn/scu/reset_pin.tcl measures after the other checks. The input delay is
 # kept only because check_setup asks for one on every input.
