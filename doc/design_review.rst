@@ -214,12 +214,12 @@ findings, their fixes and the tests that cover them are listed below.
    clk_sys edges, also one while clk_sys pauses,            request, and every flop on the raw pin loads test_nmi_stage_rise_in_long_system_reset,
    drops brake_en_o and chain_en_o, which rise              its reset value from the fall until the      test_nmi_stage_rise_after_reset_between_edges,
    again at the next edge with no ARM. The driver,          domain has left reset. The NMI edge detector test_nmi_stage_rise_after_reset_across_edge,
-   armed and NMI flops on the raw pin could leave           holds over the same time. The request flop's test_nmi_system_reset_after_nmi,
-   their clear with D = 1 at any phase, and the             set is masked while the internal reset is    test_nmi_reference_reset_early_in_system_reset,
-   constraints timed that release against an input          asserted. rst_sys_ni has a minimum low time  test_nmi_reference_reset_late_in_system_reset,
-   delay an asynchronous pin never has. A second            of 1 ns, and the fall's path to the D pins   test_nmi_reference_reset_after_system_reset,
-   pulse ending at the exit edge could release the          is timed against it instead of a clock       test_reset_pulse_pairs_while_armed,
-   request flop unmasked, and a pulse shorter than                                                       make synth and make pnr (rst_sys_ni fall check)
+   armed and NMI flops on the raw pin could leave           holds over the same time. The request flop   test_nmi_system_reset_after_nmi,
+   their clear with D = 1 at any phase, and the             is cleared only while both synchronizer      test_nmi_reference_reset_early_in_system_reset,
+   constraints timed that release against an input          stages are low, which mask its release for a test_nmi_reference_reset_late_in_system_reset,
+   delay an asynchronous pin never has. A second            cycle. rst_sys_ni has a minimum low time of  test_nmi_reference_reset_after_system_reset,
+   pulse ending at the exit edge could release the          1 ns, and the fall's path to the D pins is   test_reset_pulse_pairs_while_armed,
+   request flop unmasked, and a pulse shorter than          timed against it instead of a clock          make synth and make pnr (rst_sys_ni fall check)
    the fall's path to the D pins could still
    reload the drivers
 15 PRDATA follows PADDR while PSEL is low and in   Medium   The read data of the system bank is gated    test_prdata_zero_while_idle,
