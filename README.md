@@ -198,8 +198,13 @@ repeated and out-of-order tokens on both sides. A system reset in any phase of
 the backup timer leaves exactly one backup pulse of the programmed length at
 the programmed time. Channel results in flight and NOT_READY follow their
 rules at both arrival orders, and nmi_o matches the model at every clk_sys
-edge around a reference reset in five orders of events. These were measured
-by `make test`. The constrained-random test runs six fixed seeds (five at
+edge around a reference reset in five orders of events. rst_sys_ni pulses from
+the 1 ns minimum up, between edges, across one edge and while clk_sys pauses,
+in pairs that meet a reset under way, and with a stage entry or a reference
+reset inside them, keep brake_en_o and chain_en_o low at every edge until the
+next ARM, with the system domain in reset exactly at the edges that the
+datasheet gives. PRDATA is zero in every idle, setup, wait and write cycle and
+in refused reads. These were measured by `make test`. The constrained-random test runs six fixed seeds (five at
 SAMPLE_W = 18, one at 24) of 600 steps each, and every one of its 59 event
 kinds occurred in each run. Outside CI it ran once on each of the
 exploration seeds 1001 to 1020 at SAMPLE_W = 18 and 2001 to 2020 at
