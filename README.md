@@ -264,15 +264,19 @@ of `make pnr` lists the Liberty files of each corner for every run, and the
 run fails if OpenROAD reports a library read twice under one name.
 
 On the current RTL, `make synth BLOCK=scu` synthesizes the default build
-hierarchically to 80,564 cells, and the flat synthesis of `make gls BLOCK=scu`
+hierarchically to 80,546 cells, and the flat synthesis of `make gls BLOCK=scu`
 gives 65,511 cells. Before placement the worst clk_sys setup slack at the slow
 corner is +146.5 ps (hierarchical) and +253.3 ps (flat), both on the path from
 psel_i and penable_i to prdata_o through the access decode and the bridge's
 ready and error decision, the worst hold slack is +30.8 ps at the fast corner,
 and clk_ref has more than 2.8 ns of setup slack. Recovery, removal and the data
-pins fed only by a reset synchronizer are left to the placed design. rst_sys_ni
-is not timed, because every flop it clears or sets holds its reset value from
-its fall until the system domain has left reset.
+pins fed only by a reset synchronizer are left to the placed design. No clock
+edge constrains rst_sys_ni, because every flop it clears holds its reset value
+from its fall until the system domain has left reset. Its fall must instead
+reach the D pins of those six flops, through the set arc of the reset request
+flop, within the 1 ns minimum low time, which `make synth` and the top run of
+`make pnr` time separately (syn/scu/reset_pin.tcl). Before placement the slack
+of that path is +587.1 ps at WC and +840.1 ps at BC.
 
 `make gls BLOCK=scu` synthesizes the default build flat and runs one cocotb
 test on the netlist in Icarus Verilog with the platform's cell models, every
@@ -298,7 +302,7 @@ engine checks the four driver flops on the netlist.
 
 ## Known Issues
 
-- The default build synthesizes to 80,564 cells (hierarchical) and 65,511
+- The default build synthesizes to 80,546 cells (hierarchical) and 65,511
   (flat), against an expected 30,000 to 45,000. The motion unit, the
   two front ends and the CORDIC channel account for most of it, and their
   sizing has not been revisited.
