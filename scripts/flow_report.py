@@ -142,12 +142,22 @@ def print_reset_pin(metrics, problems, label):
     if set(slacks) != {("WC",), ("BC",)}:
         problems.append(f"{label}: no rst_sys_ni fall check at both corners")
         return
+    skews = fields(metrics, "tks__reset_pin__rise_skew__")
+    if set(skews) != {("WC",), ("BC",)}:
+        problems.append(f"{label}: no rst_sys_ni rise check at both corners")
+        return
     print(f"rst_sys_ni fall to the D pins of the {metrics['tks__reset_pin__flops']} flops it "
           f"clears, slack against the minimum low time (ps): "
           f"WC {slacks[('WC',)]:.1f}, BC {slacks[('BC',)]:.1f}")
+    print(f"rst_sys_ni rise at the request flop's set pin after the first stage's D pin "
+          f"(ps, at most 0): WC {skews[('WC',)]:.1f}, BC {skews[('BC',)]:.1f}")
     for (corner,), slack in slacks.items():
         if slack < 0:
             problems.append(f"{label}: rst_sys_ni fall misses the minimum low time at {corner}")
+    for (corner,), skew in skews.items():
+        if skew > 0:
+            problems.append(f"{label}: rst_sys_ni rise reaches the request flop after the first "
+                            f"stage at {corner}")
 
 
 def synth_summary(block, build, problems):

@@ -116,11 +116,13 @@ set_input_delay -min $sys_in_min -clock clk_sys $async_inputs
 # system reset synchronizer, and it clears the driver, armed and NMI flops of
 # the fault manager. The request flop can meet D different from Q at its
 # release only while both synchronizer stages are low, which masks it for a
-# cycle, and the cleared flops load their reset values until the internal
-# reset has ended, so no clock edge constrains this pin. What it must meet instead is its minimum low time of 1 ns, through the
-# request flop's set arc to the D pins of the cleared flops, which
-# syn/scu/reset_pin.tcl measures after the other checks. The input delay is
-# kept only because check_setup asks for one on every input.
+# cycle if the rise reaches its set pin no later than the first stage's D
+# pin, and the cleared flops load their reset values until the internal reset
+# has ended, so no clock edge constrains this pin. Its fall must instead reach
+# the D pins of the cleared flops, through the request flop's set arc, within
+# the minimum low time of 1 ns. syn/scu/reset_pin.tcl times both after the
+# other checks. The input delay is kept only because check_setup asks for one
+# on every input.
 set_input_delay -max $sys_in_max -clock clk_sys [get_ports rst_sys_ni]
 set_input_delay -min $sys_in_min -clock clk_sys [get_ports rst_sys_ni]
 set_false_path -from [get_ports rst_sys_ni]

@@ -1,5 +1,5 @@
 # =============================================================================
-# reset_pin.tcl : rst_sys_ni fall against its minimum low time
+# reset_pin.tcl : rst_sys_ni fall and rise paths of the system reset
 # =============================================================================
 
 # The fall of rst_sys_ni clears the flops on the raw pin at once, and reaches
@@ -46,4 +46,35 @@ foreach corner {WC BC} {
   utl::metric_float "tks__reset_pin__slack__corner:$corner" [get_property [lindex $ends 0] slack]
   report_checks -path_delay max -scenes $corner -fall_from [get_ports rst_sys_ni] -to $held_d \
     -digits 1 > $::env(TKS_RESET_PIN_REPORT)_$corner.rpt
+}
+
+# -----------------------------------------------------------------------------
+# Rise at the request flop before the first stage
+# -----------------------------------------------------------------------------
+
+# The request flop can be released with D different from Q only while both
+# synchronizer stages are low, and a first stage that loads the rise at an
+# edge must find the request already released. The rise must therefore reach
+# the request flop's set pin no later than the first stage's D pin.
+set sta_recovery_removal_checks_enabled 1
+set request_set [get_pins -hierarchical *u_rst_sys*request_q*/SETN]
+set first_stage [get_pins -hierarchical {*u_rst_sys*stage_q*0*/D}]
+if {[llength $request_set] != 1 || [llength $first_stage] != 1} {
+  error "reset_pin.tcl: request set pin or first stage D pin of u_rst_sys not found"
+}
+set_max_delay $min_low_time -ignore_clock_latency -from [get_ports rst_sys_ni] -to $request_set
+set_min_delay 0 -ignore_clock_latency -from [get_ports rst_sys_ni] -to $first_stage
+
+proc rise_arrival {pin delay corner} {
+  set ends [find_timing_paths -path_delay $delay -scenes $corner \
+              -rise_from [get_ports rst_sys_ni] -to $pin]
+  if {[llength $ends] == 0} {
+    error "reset_pin.tcl: no $delay path from the rise of rst_sys_ni to [get_full_name $pin]"
+  }
+  return [get_property [lindex [get_property [lindex $ends 0] points] end] arrival]
+}
+
+foreach corner {WC BC} {
+  set skew [expr {[rise_arrival $request_set max $corner] - [rise_arrival $first_stage min $corner]}]
+  utl::metric_float "tks__reset_pin__rise_skew__corner:$corner" $skew
 }
