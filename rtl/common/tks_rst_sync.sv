@@ -33,10 +33,11 @@ module tks_rst_sync #(
     // A reset pulse while clk_i is stopped would never reach the flops, so
     // it is held in a set flop until the output has asserted. The request is
     // kept while either stage is high and cleared only while both are low, so
-    // the pin can release the set with D different from Q only then. The
-    // second stage stays low for the cycle after such a release, which masks
-    // a metastable request until it has settled. A request held in the last
-    // cycle of a reset starts the next one.
+    // the pin can release the set with D different from Q only then. Both
+    // stages stay low for the cycle after such a release, which masks a
+    // metastable request until it has settled, as long as the rise of rst_ni
+    // reaches the set pin no later than the first stage (a layout check). A
+    // request held in the last cycle of a reset starts the next one.
     assign request_held = request_q && (stage_q[1] || stage_q[0]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
