@@ -274,9 +274,11 @@ pins fed only by a reset synchronizer are left to the placed design. No clock
 edge constrains rst_sys_ni, because every flop it clears holds its reset value
 from its fall until the system domain has left reset. Its fall must instead
 reach the D pins of those six flops, through the set arc of the reset request
-flop, within the 1 ns minimum low time, which `make synth` and the top run of
-`make pnr` time separately (syn/scu/reset_pin.tcl). Before placement the slack
-of that path is +587.1 ps at WC and +840.1 ps at BC.
+flop, within the 1 ns minimum low time, and its rise must reach the request
+flop no later than the first synchronizer stage. `make synth` and the top run
+of `make pnr` time both separately (syn/scu/reset_pin.tcl). Before placement
+the fall has +587.1 ps of slack at WC and +840.1 ps at BC, and the rise reaches
+the request flop 20.6 ps (WC) and 10.8 ps (BC) before the first stage.
 
 `make gls BLOCK=scu` synthesizes the default build flat and runs one cocotb
 test on the netlist in Icarus Verilog with the platform's cell models, every
