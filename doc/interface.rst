@@ -110,10 +110,10 @@ third and fourth edges. A further fall before the last cycle of the reset is
 not held, so a further pulse that is low at no edge does not move the exit. A
 further fall in the last cycle, the one that ends with the exit edge, is held
 and starts a new reset by the same rule, so the domain leaves reset at the exit
-edge and enters it again at the next. A rise within about 0.1 ns before the
-edge that begins the last cycle can be taken either way, as a rise before that
-edge or as a further fall in the last cycle. The system reset is asserted from
-a clk_sys flop so that the fault record, which survives a system reset, never
+edge and enters it again at the next. A rise within about 0.1 ns of the edge
+that begins the last cycle can be taken either way, as a rise before that edge
+or as a further fall in the last cycle. The system reset is asserted from a
+clk_sys flop so that the fault record, which survives a system reset, never
 sees an asynchronous change on its inputs. The output registers of the brake
 and chain drivers and the NMI flag are the exception. They are cleared
 asynchronously by rst_sys_ni itself and load their reset values until the
