@@ -482,13 +482,23 @@ async def nmi_around_reference_reset(dut, case):
     await bench.scu.wait_reference_out_of_reset()
     value = await bench.scu.read("NMI")
     assert value == int(clear_edge is None), f"{case}: NMI reads {value}"
-    for _ in range(200):
-        result = await bench.scu.apb.read(bench.scu.offset("ESC_STATUS"))
+    await expect_state(bench, rm.SAFE, f"{case}: after the reset")
+
+
+async def read_bridged(bench, name):
+    """Read a reference register, retrying while the bridge refuses after a reset."""
+    for _ in range(BRIDGE_POLL_LIMIT):
+        result = await bench.scu.apb.read(bench.scu.offset(name))
         if not result.error:
             break
+    return result
+
+
+async def expect_state(bench, expected, label):
+    result = await read_bridged(bench, "ESC_STATUS")
     state = result.data & 0x7
-    assert not result.error and state == rm.SAFE, \
-        f"{case}: state {rm.STATE_NAMES.get(state)} after the reset"
+    assert not result.error and state == expected, \
+        f"{label}: state {rm.STATE_NAMES.get(state)}"
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -610,10 +620,7 @@ def edge_failures(watch, first, last, expected_nmi, entry, exit_edge, has_enc1):
 async def check_entry(bench, entry_time, label):
     """ESC_TIMER against the entry edge the stimulus was planned for."""
     entry = bench.scu.ref_edges.index_at(entry_time)
-    for _ in range(BRIDGE_POLL_LIMIT):
-        result = await bench.scu.apb.read(bench.scu.offset("ESC_TIMER"))
-        if not result.error:
-            break
+    result = await read_bridged(bench, "ESC_TIMER")
     timer = rm.escalation_timer(entry, result.perform_edge, 0)
     assert not result.error and result.data == timer, \
         f"{label}: ESC_TIMER {result.data}, model {timer} for an entry at clk_ref edge {entry}"
@@ -802,13 +809,7 @@ async def reference_reset_in_system_reset(dut, case):
     await bench.scu.wait_reference_out_of_reset()
     value = await bench.scu.read("NMI")
     assert value == int(not inside), f"{case}: NMI reads {value}"
-    for _ in range(BRIDGE_POLL_LIMIT):
-        result = await bench.scu.apb.read(bench.scu.offset("ESC_STATUS"))
-        if not result.error:
-            break
-    state = result.data & 0x7
-    assert not result.error and state == rm.SAFE, \
-        f"{case}: state {rm.STATE_NAMES.get(state)} after the resets"
+    await expect_state(bench, rm.SAFE, f"{case}: after the resets")
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")

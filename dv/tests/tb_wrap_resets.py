@@ -709,6 +709,16 @@ async def rearm_after_system_reset(scu, label, failures):
     await scu.arm()
 
 
+async def rearm_and_energize(scu, watch, fall_time, label, failures):
+    """Re-arm, check the pins at every edge from the fall to the ARM, then energize."""
+    await rearm_after_system_reset(scu, label, failures)
+    watch.stop()
+    summary = check_low_until_arm(watch, fall_time, label, failures)
+    await scu.energize()
+    await scu.wait_pins_high(64)
+    return summary
+
+
 @cocotb.test()
 async def test_short_system_reset_while_armed(dut):
     scu = await start(dut)
@@ -721,16 +731,8 @@ async def test_short_system_reset_while_armed(dut):
         watch = EdgeWatch(dut)
         fall_time = await apply_short_reset(scu, kind, fall_ps, low_ps, label, failures)
         await check_first_access(scu, watch, fall_time, label, failures)
-        await rearm_after_system_reset(scu, label, failures)
-        watch.stop()
-
-        # every edge from the fall to the accepted ARM
-        summary = check_low_until_arm(watch, fall_time, label, failures)
+        summary = await rearm_and_energize(scu, watch, fall_time, label, failures)
         print(f"SHORT {label}: {summary}")
-
-        # pins back through the command
-        await scu.energize()
-        await scu.wait_pins_high(64)
 
     for line in failures:
         print("SHORT FAIL " + line)
@@ -890,13 +892,8 @@ async def test_reset_pulse_pairs_while_armed(dut):
         if in_reset != expected:
             failures.append(f"{label}: in reset after edges {in_reset}, expected {expected}")
 
-        # pins held low up to the ARM, then back through the command
-        await rearm_after_system_reset(scu, label, failures)
-        watch.stop()
-        summary = check_low_until_arm(watch, first_fall, label, failures)
+        summary = await rearm_and_energize(scu, watch, first_fall, label, failures)
         print(f"PAIR {label}: {summary}")
-        await scu.energize()
-        await scu.wait_pins_high(64)
 
     counter.stop()
     for line in failures:
