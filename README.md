@@ -326,7 +326,20 @@ engine checks the four driver flops on the netlist.
   channel is never set. Its width was kept, because narrowing it would change
   the multiplier split and the latency.
 - The gate-level run is zero-delay, without SDF or timing checks, on the
-  synthesized netlist of one build and one seed.
+  synthesized netlist of one build and one seed. It applies no short or paired
+  rst_sys_ni pulses, which only the RTL tests do.
+- The system reset relies on two conditions outside simulation. rst_sys_ni
+  must stay low for the 1 ns minimum low time, because a shorter pulse that
+  ends just before a clk_sys edge can reload the drivers for one cycle, and a
+  rise near the edge that begins the last cycle of a reset can leave the reset
+  request metastable for that cycle. The fall and rise paths are timed, but
+  the request flop's resolution within one cycle is a synchronizer assumption,
+  as for any two-flop synchronizer.
+- The APB hold flop, which refuses an access phase held up after PREADY, is
+  cleared by the system reset. A requester that keeps PENABLE high through a
+  system reset of the block alone therefore completes its transfer a second
+  time in the first cycle after the reset. The datasheet requires no such
+  requester, and no test applies one.
 - The layout figures are from RTL that predates the NMI and monitor reset
   value changes of this release. `make pnr BLOCK=scu` has not been repeated
   on the current RTL, because it takes more than four hours.
