@@ -265,8 +265,8 @@ run fails if OpenROAD reports a library read twice under one name.
 
 On the current RTL, `make synth BLOCK=scu` synthesizes the default build
 hierarchically to 80,546 cells, and the flat synthesis of `make gls BLOCK=scu`
-gives 65,511 cells. Before placement the worst clk_sys setup slack at the slow
-corner is +146.5 ps (hierarchical) and +253.3 ps (flat), both on the path from
+gives 64,828 cells. Before placement the worst clk_sys setup slack at the slow
+corner is +146.5 ps (hierarchical) and +241.4 ps (flat), both on the path from
 psel_i and penable_i to prdata_o through the access decode and the bridge's
 ready and error decision, the worst hold slack is +30.8 ps at the fast corner,
 and clk_ref has more than 2.8 ns of setup slack. Recovery, removal and the data
@@ -288,7 +288,7 @@ and an amplitude fault, and recovers each time, with causes and positions
 checked against the model. The same test then runs on the RTL in Verilator,
 and the target fails unless the trip latencies and the stage-two timing of the
 two runs are equal. The results below were measured on the current RTL, and
-the whole target took 924 s.
+the whole target took 739 s.
 
 | Item (`make gls BLOCK=scu`)                               | Result            |
 |-----------------------------------------------------------|-------------------|
@@ -304,7 +304,7 @@ engine checks the four driver flops on the netlist.
 
 ## Known Issues
 
-- The default build synthesizes to 80,546 cells (hierarchical) and 65,511
+- The default build synthesizes to 80,546 cells (hierarchical) and 64,828
   (flat), against an expected 30,000 to 45,000. The motion unit, the
   two front ends and the CORDIC channel account for most of it, and their
   sizing has not been revisited.
