@@ -233,17 +233,21 @@ macros. The register file cannot be a macro, because its encoder configuration
 output is an unpacked array, so it is laid out a second time among the top's
 own cells.
 
-The runs below were measured by one `make pnr BLOCK=scu` from an empty build
-folder, with no step resumed by hand (signoff timing after detailed routing,
-worst clk_sys slack in ps, cells without fill and tap cells, the top's area
-with its macros). The whole run took 15,185 s (4 h 13 min) with NUM_CORES = 4
-on an eight-core machine shared with other jobs, of which the top took
-5,240 s. Every net is routed and the router reports no DRC violation. In the
-top run clk_ref has +2603.6 ps of setup slack at WC and +26.8 ps of hold slack at BC.
-The run laid out the supervisor RTL as it stood before two later changes of
-this release (NMI on a fall of the armed level in tks_fault_mgr.sv, and the
-monitor reset values taken from one package constant), so those two edits are
-not in the layout.
+The runs below were measured on the current RTL (signoff timing after detailed
+routing, worst clk_sys slack in ps, cells without fill and tap cells, the top's
+area with its macros). One `make pnr BLOCK=scu` from an empty build folder laid
+out the five units side by side (PNR_UNIT_JOBS = 5, NUM_CORES = 10 on an
+eight-core machine shared with other jobs) in 4,269 s. The reset synchronizer
+of the top then changed once more, so that call was stopped as it reached the
+top, and `scripts/pnr.sh scu top` laid out the top again in the same build
+folder, with the unit results kept, in 4,240 s (NUM_CORES = 8). The unit
+sources did not change between the two calls, and the RTL has changed since
+only in one comment of tks_rst_sync.sv. Every net is routed and the
+router reports no DRC violation. In the top run clk_ref has +2566.8 ps of
+setup slack at WC and +21.5 ps of hold slack at BC. The rst_sys_ni checks of
+the top run give +754.9 ps (WC) and +888.8 ps (BC) of slack for the fall
+against the 1 ns minimum low time, and the rise reaches the reset request flop
+25.4 ps (WC) and 13.2 ps (BC) before the first synchronizer stage.
 
 | Block            | Cells  | Area (um2) | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Unrouted |
 |------------------|--------|------------|----------|----------|---------|---------|-----|----------|
@@ -251,8 +255,8 @@ not in the layout.
 | tks_rma_atan2    | 9,851  | 1,365.4    | +1475.1  | +1903.9  | +37.8   | +20.2   | 0   | 0        |
 | tks_motion       | 15,558 | 1,977.4    | +564.0   | +906.7   | +30.1   | +23.9   | 0   | 0        |
 | tks_enc_frontend | 9,076  | 1,133.7    | +512.8   | +884.1   | +29.5   | +25.0   | 0   | 0        |
-| tks_regfile      | 10,161 | 1,259.3    | +612.8   | +939.8   | +27.3   | +40.6   | 0   | 0        |
-| Top with macros  | 19,828 | 21,953.3   | +34.0    | +302.0   | +61.3   | +25.4   | 0   | 0        |
+| tks_regfile      | 10,185 | 1,265.9    | +670.4   | +949.9   | +30.2   | +36.2   | 0   | 0        |
+| Top with macros  | 20,101 | 21,973.5   | +45.7    | +340.8   | +32.7   | +21.5   | 0   | 0        |
 
 Technology mapping takes the clock period of the SDC files (3,000 ps) as its
 delay target in every run. Each unit writes one timing model per corner, and
@@ -340,9 +344,10 @@ engine checks the four driver flops on the netlist.
   system reset of the block alone therefore completes its transfer a second
   time in the first cycle after the reset. The datasheet requires no such
   requester, and no test applies one.
-- The layout figures are from RTL that predates the NMI and monitor reset
-  value changes of this release. `make pnr BLOCK=scu` has not been repeated
-  on the current RTL, because it takes more than four hours.
+- The layout of the current RTL was made by two calls, the units by
+  `make pnr BLOCK=scu` and the top again by `scripts/pnr.sh scu top`, because
+  the reset synchronizer of the top changed while the units were being laid
+  out. No single call has laid out the current RTL from an empty folder.
 - The unit port budget of syn/scu/unit.sdc was 40 % of the period at first. The
   encoder front end (-102 ps, configuration to loss_o) and the motion unit
   (-49 ps, disagree_o) missed it, and the budget was set to 30 %, where both
