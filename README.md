@@ -149,7 +149,9 @@ machine idle, by one make call per target. The block's share is 779 s, about
 13 minutes, so CI on two cores now takes about 69 minutes in all. The same
 calls took 988 s while .ci/run ran on the other six cores. .ci/run with all
 three blocks passed in a clean clone with an empty HOME in 1,915 s on six
-cores (taskset).
+cores (taskset). After the system reset and PRDATA changes of the supervisor
+it passed again in 2,426 s on four cores (taskset, JOBS = 4), while a layout
+run used the other four.
 
 ## Measured Results
 
