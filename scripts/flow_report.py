@@ -27,7 +27,7 @@ REQUIRED = {
 LAYOUT_PATHS = {
     "foc": (("trip_ni", "pwm_high_o"), ("trip_ni", "pwm_low_o")),
 }
-# Runs whose late checks time the fall of rst_sys_ni against its minimum low time
+# Runs whose late checks time the fall and rise of rst_sys_ni
 RESET_PIN_RUNS = {"scu": ("top",)}
 RUNS = {
     "scu": ("tks_cordic_atan2", "tks_rma_atan2", "tks_motion", "tks_enc_frontend",

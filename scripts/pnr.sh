@@ -263,7 +263,7 @@ check_setup -verbose > $::env(REPORTS_DIR)/tks_check_setup.rpt
 
 # Late block checks, which may change the exceptions, so they come last
 if {$::env(TKS_BLOCK_LATE) ne ""} {
-  set ::env(TKS_RESET_PIN_REPORT) $::env(REPORTS_DIR)/tks_reset_pin
+  set tks_report_prefix $::env(REPORTS_DIR)/tks_
   source $::env(TKS_BLOCK_LATE)
 }
 

@@ -107,7 +107,7 @@ report_checks -path_delay min -scenes BC -group_path_count 10 -endpoint_path_cou
 
 # Late block checks, which may change the exceptions, so they come last
 if {[file exists $::env(TKS_BLOCK_LATE)]} {
-  set ::env(TKS_RESET_PIN_REPORT) $out/reset_pin
+  set tks_report_prefix $out/
   source $::env(TKS_BLOCK_LATE)
 }
 

@@ -45,7 +45,7 @@ foreach corner {WC BC} {
   }
   utl::metric_float "tks__reset_pin__slack__corner:$corner" [get_property [lindex $ends 0] slack]
   report_checks -path_delay max -scenes $corner -fall_from [get_ports rst_sys_ni] -to $held_d \
-    -digits 1 > $::env(TKS_RESET_PIN_REPORT)_$corner.rpt
+    -digits 1 > ${tks_report_prefix}reset_pin_$corner.rpt
 }
 
 # -----------------------------------------------------------------------------
