@@ -138,15 +138,15 @@ rst_ref_ni   Reference domain, reference registers and lock,   Every other part 
 ============ ================================================= ==================================
 
 After either reset the outputs are de-energized, because the system output
-commands and the reference enable both reset to zero. A rst_sys_ni pulse of
-any length (including one that meets no clk_sys edge or arrives while clk_sys
-is stopped) drives brake_en_o and chain_en_o low at once, and they stay low
-until the next accepted ARM write. No port accepts a transfer while the logic
-behind it is in reset. The encoder ready outputs are low while the system
-domain is in reset. An APB access to the reference bank is refused at once
-with PSLVERR while the reference domain is in reset, and until two clk_sys
-cycles after the reference domain has left reset. An APB access while the
-system domain is in reset completes at once with PSLVERR and has no effect.
+commands and the reference enable both reset to zero. A rst_sys_ni pulse of at
+least the minimum low time (including one that meets no clk_sys edge or arrives
+while clk_sys is stopped) drives brake_en_o and chain_en_o low at once, and
+they stay low until the next accepted ARM write. No port accepts a transfer
+while the logic behind it is in reset. The encoder ready outputs are low while
+the system domain is in reset. An APB access to the reference bank is refused
+at once with PSLVERR while the reference domain is in reset, and until two
+clk_sys cycles after the reference domain has left reset. An APB access while
+the system domain is in reset completes at once with PSLVERR and has no effect.
 
 Crossings
 ---------
