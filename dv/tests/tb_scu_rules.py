@@ -231,6 +231,14 @@ async def still_start(bench, encoder, motion):
     await bench.preset()
 
 
+async def armed_for_slip(dut):
+    """Bench armed at rest with the cross-check settings that a slip plan trips."""
+    bench = await start(dut)
+    await still_start(bench, open_window(), sm.MotionConfig(xc_tol=16, xc_debounce=4))
+    await bench.arm()
+    return bench
+
+
 # -----------------------------------------------------------------------------
 # Channel results in flight when the reference is lost
 # -----------------------------------------------------------------------------
@@ -419,9 +427,7 @@ def place_slip(bench, count, base):
 
 
 async def nmi_around_reference_reset(dut, case):
-    bench = await start(dut)
-    await still_start(bench, open_window(), sm.MotionConfig(xc_tol=16, xc_debounce=4))
-    await bench.arm()
+    bench = await armed_for_slip(dut)
 
     count = SLIP_SAMPLES
     base = bench.cycle + 60
@@ -563,9 +569,7 @@ async def tripped_bench(dut):
     """Armed bench with a stream that trips DISAGREE and ends before its launch.
 
     Returns the bench, the stream, its first edge, the launch cycle and the entry time."""
-    bench = await start(dut)
-    await still_start(bench, open_window(), sm.MotionConfig(xc_tol=16, xc_debounce=4))
-    await bench.arm()
+    bench = await armed_for_slip(dut)
 
     # the stream stops at the launch, so no sample meets the system reset
     base = bench.cycle + 60
@@ -752,9 +756,7 @@ async def test_nmi_system_reset_after_nmi(dut):
 async def reference_reset_in_system_reset(dut, case):
     """Reference reset while ARMED, falling while the system domain is held in reset or
     a few edges after it has left reset."""
-    bench = await start(dut)
-    await still_start(bench, open_window(), sm.MotionConfig(xc_tol=16, xc_debounce=4))
-    await bench.arm()
+    bench = await armed_for_slip(dut)
     start_edge = bench.cycle + 10
     fall = bench.time_of(start_edge) + 1000
 
