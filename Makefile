@@ -107,13 +107,20 @@ mutants:
 # Implementation
 # -----------------------------------------------------------------------------
 
+# Every block is synthesized or laid out, also after one of them has failed,
+# and the target fails at the end if any did
 synth:
-	@set -e; $(foreach block,$(BLOCK),scripts/synth.sh $(block);)
+	@failed=""; \
+	$(foreach block,$(BLOCK),scripts/synth.sh $(block) || failed="$$failed $(block)";) \
+	if [ -n "$$failed" ]; then echo "synth: failed for$$failed" >&2; exit 1; fi
 
 # Layout and gate-level run, slow, so they stay out of ci. SIGNOFF=1 redoes
 # only the signoff timing of finished layouts and keeps their flow results.
 pnr:
-	@set -e; $(foreach block,$(call only,scu lockstep foc),scripts/pnr.sh $(block) $(if $(SIGNOFF),--signoff);)
+	@failed=""; \
+	$(foreach block,$(call only,scu lockstep foc),scripts/pnr.sh $(block) $(if $(SIGNOFF),--signoff) || \
+	  failed="$$failed $(block)";) \
+	if [ -n "$$failed" ]; then echo "pnr: failed for$$failed" >&2; exit 1; fi
 
 gls:
 	@set -e; $(foreach block,$(call only,scu lockstep foc),scripts/gls.sh $(block);)

@@ -27,6 +27,13 @@ REQUIRED = {
 LAYOUT_PATHS = {
     "foc": (("trip_ni", "pwm_high_o"), ("trip_ni", "pwm_low_o")),
 }
+# Clocks of the specification and their periods (ps): 333 MHz for the system
+# clock of every block and 25 MHz for the supervisor's watchdog reference
+CLOCKS = {
+    "scu": {"clk_sys": 3000.0, "clk_ref": 40000.0},
+    "lockstep": {"clk_i": 3000.0},
+    "foc": {"clk_i": 3000.0},
+}
 # Runs whose late checks time the fall and rise of rst_sys_ni
 RESET_PIN_RUNS = {"scu": ("top",)}
 RUNS = {
@@ -137,6 +144,35 @@ def unit_of(module, top):
     return base if len(scopes) == 1 and base in WRAPPERS else scopes[0]
 
 
+def check_clocks(block, metrics, problems, label, whole=True):
+    """Every clock at its specified period, and in a whole design every
+    specified clock present."""
+    periods = {clock: float(period) for (clock,), period in
+               fields(metrics, "tks__clock__period__").items()}
+    if not periods:
+        problems.append(f"{label}: no clock period metrics")
+    for clock, period in sorted(periods.items()):
+        if clock not in CLOCKS[block]:
+            problems.append(f"{label}: clock {clock} is not a clock of the specification")
+        elif abs(period - CLOCKS[block][clock]) > 0.5:
+            problems.append(f"{label}: {clock} has a period of {period:.1f} ps, the "
+                            f"specification's is {CLOCKS[block][clock]:.1f} ps")
+    if whole:
+        for clock in sorted(set(CLOCKS[block]) - set(periods)):
+            problems.append(f"{label}: no clock {clock}")
+
+
+def check_constraints(metrics, problems, label):
+    if "tks__check_setup__issue_count" not in metrics:
+        problems.append(f"{label}: no check_setup result")
+    problems += [f"{label}: check_setup: {line}" for _, line in
+                 sorted(fields(metrics, "tks__check_setup__issue__").items())]
+    if not metrics.get("tks__port_delay__ports"):
+        problems.append(f"{label}: no port delay check")
+    problems += [f"{label}: {line}" for _, line in
+                 sorted(fields(metrics, "tks__port_delay__issue__").items())]
+
+
 def print_reset_pin(metrics, problems, label):
     slacks = fields(metrics, "tks__reset_pin__slack__")
     if set(slacks) != {("WC",), ("BC",)}:
@@ -211,8 +247,8 @@ def synth_summary(block, build, problems):
     # Constraint check
     for _, name in sorted(fields(metrics, "tks__check_setup__accepted__").items()):
         print(f"Accepted as unconstrained, fed only by a reset synchronizer: {name}")
-    problems += [f"check_setup: {line}" for _, line in
-                 sorted(fields(metrics, "tks__check_setup__issue__").items())]
+    check_constraints(metrics, problems, "synthesis")
+    check_clocks(block, metrics, problems, "synthesis")
 
     if any(name.startswith("tks__reset_pin__") for name in metrics):
         print_reset_pin(metrics, problems, "synthesis")
@@ -263,6 +299,9 @@ def pnr_summary(block, build, runs, problems):
             print(f"  {run:<18} missing")
             continue
         cells, area, utilization, unrouted = values
+        layout = build / f"results/asap7/{nickname}/base/6_final.gds"
+        if not layout.is_file() or not layout.with_suffix(".odb").is_file():
+            problems.append(f"{run}: no routed layout {layout} with its database")
         run_problems = []
         rows = worst_rows(metrics, set(CHECKS), run_problems)
         problems += [f"{run}: {problem}" for problem in run_problems]
@@ -277,6 +316,8 @@ def pnr_summary(block, build, runs, problems):
         print(f"  {run:<18} {cells:>7} {area:>10.1f} {utilization:>7.1f} {' '.join(worst)} "
               f"{drc:>5} {unrouted:>8} {wall / 60:>8.1f}")
         libraries[run] = metrics
+        check_constraints(metrics, problems, run)
+        check_clocks(block, metrics, problems, run, whole=run == "top")
 
     for run, metrics in libraries.items():
         print(f"\nWorst slack of {run} (ps)")
@@ -287,6 +328,11 @@ def pnr_summary(block, build, runs, problems):
             print_layout_paths(block, run, metrics, problems)
         if run in RESET_PIN_RUNS.get(block, ()):
             print_reset_pin(metrics, problems, run)
+
+    print("\nRouted layouts")
+    for run in libraries:
+        nickname = f"tks_{block}" if run == "top" else f"tks_{block}_{run}"
+        print(f"  {run:<18} {build / f'results/asap7/{nickname}/base/6_final.gds'}")
 
 
 def print_layout_paths(block, run, metrics, problems):

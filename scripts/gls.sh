@@ -8,7 +8,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 block=${1:?usage: scripts/gls.sh BLOCK}
 script_start=$(date +%s)
 export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
-build=$(realpath -m "${TKS_GLS_DIR:-/work/build/gls/$block}")
+build=$(realpath -m "${TKS_GLS_DIR:-${TKS_BUILD:-$root/build}/gls/$block}")
 time_limit=${TKS_GLS_TIMEOUT:-3600}
 stdcell=$FLOW_HOME/platforms/asap7/verilog/stdcell
 models=(
@@ -41,9 +41,6 @@ for model in "${models[@]}"; do
   [[ -f $model ]] || fail "no cell model $model"
 done
 
-case "$build/" in
-  "$root"/*) fail "build folder $build lies inside the repository" ;;
-esac
 mkdir -p "$build"
 
 # -----------------------------------------------------------------------------

@@ -14,9 +14,9 @@ if [[ ${1:-} == --signoff ]]; then
 fi
 export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
 export TMPDIR=/tmp
-build=$(realpath -m "${TKS_PNR_DIR:-/work/build/pnr/$block}")
-cores=${NUM_CORES:-4}
-unit_jobs=${PNR_UNIT_JOBS:-1}
+build=$(realpath -m "${TKS_PNR_DIR:-${TKS_BUILD:-$root/build}/pnr/$block}")
+cores=${NUM_CORES:-$(nproc)}
+unit_jobs=${PNR_UNIT_JOBS:-}
 
 cd "$root"
 source scripts/block.sh
@@ -59,6 +59,17 @@ if [[ $block == scu ]]; then
   macros=(tks_cordic_atan2 tks_rma_atan2 tks_motion tks_enc_frontend)
 fi
 config_top=$root/syn/$block/config.mk
+
+# Without PNR_UNIT_JOBS the units run side by side on two cores and 6 GiB
+# of memory each, because detailed routing of one unit takes up to 5 GiB
+if [[ -z $unit_jobs ]]; then
+  memory=$(awk '$1 == "MemTotal:" { print int($2 / 1048576) }' /proc/meminfo)
+  unit_jobs=$((cores / 2))
+  ((unit_jobs <= memory / 6)) || unit_jobs=$((memory / 6))
+  ((unit_jobs <= ${#units[@]})) || unit_jobs=${#units[@]}
+  ((unit_jobs > 0)) || unit_jobs=1
+fi
+[[ $unit_jobs =~ ^[1-9][0-9]*$ ]] || fail "PNR_UNIT_JOBS must be a positive count"
 [[ -f $config_top ]] || fail "no layout set-up $config_top"
 
 # The foc hardware trip runs from trip_ni through the clear pin of the cut
@@ -87,9 +98,6 @@ runs=("$@")
 for run in "${runs[@]}"; do
   [[ $run == top || " ${units[*]} " == *" $run "* ]] || fail "no run $run in the $block layout"
 done
-case "$build/" in
-  "$root"/*) fail "build folder $build lies inside the repository" ;;
-esac
 
 # -----------------------------------------------------------------------------
 # Lock
@@ -173,6 +181,7 @@ EOF
 # Signoff figures of a finished run as metrics, read back by flow_report.py
 cat > "$build/final_timing.tcl" << 'EOF'
 source $::env(SCRIPTS_DIR)/load.tcl
+source $::env(TKS_SCRIPTS)/check_setup.tcl
 load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
 set_propagated_clock [all_clocks]
@@ -225,22 +234,9 @@ foreach corner {WC BC} {
   utl::metric "tks__liberty__corner:$corner" $::env(${corner}_LIB_FILES)
 }
 
-# Worst slack per clock, check and corner
-foreach clock [all_clocks] {
-  set clock [get_name $clock]
-  foreach corner {WC BC} {
-    foreach {check delay} {setup max hold min} {
-      set ends [find_timing_paths -path_delay $delay -scenes $corner -sort_by_slack \
-                  -to [get_clocks $clock] -group_path_count 1 -endpoint_path_count 1]
-      set name "tks__timing__${check}__ws__corner:${corner}__clock:$clock"
-      if {[llength $ends] == 0} {
-        utl::metric $name none
-      } else {
-        utl::metric_float $name [get_property [lindex $ends 0] slack]
-      }
-    }
-  }
-}
+# Clock periods and worst slack per clock, check and corner
+tks_clock_periods
+tks_worst_slack {WC BC}
 
 # Port-to-port pairs per check and corner, worst slack of each
 if {$::env(TKS_PORT_PATHS) ne ""} {
@@ -259,7 +255,11 @@ report_checks -path_delay max -scenes WC -group_path_count 5 -digits 1 \
   > $::env(REPORTS_DIR)/tks_setup_WC.rpt
 report_checks -path_delay min -scenes BC -group_path_count 5 -digits 1 \
   > $::env(REPORTS_DIR)/tks_hold_BC.rpt
-check_setup -verbose > $::env(REPORTS_DIR)/tks_check_setup.rpt
+set text [tks_check_setup {}]
+set report [open $::env(REPORTS_DIR)/tks_check_setup.rpt w]
+puts -nonewline $report $text
+close $report
+tks_port_delays $::env(REPORTS_DIR)/tks_port_delays.sdc
 
 # Late block checks, which may change the exceptions, so they come last
 if {$::env(TKS_BLOCK_LATE) ne ""} {
@@ -397,6 +397,7 @@ lay_out() {
   late=""
   [[ $run == top && -f $root/syn/$block/reset_pin.tcl ]] && late=$root/syn/$block/reset_pin.tcl
   TKS_BLOCK_LATE=$late TKS_PORT_PATHS=$port_paths TKS_METRICS=$build/$run.json \
+    TKS_SCRIPTS=$root/scripts \
     "${flow_run[@]}" "${config[@]}" run \
     RUN_SCRIPT="$build/final_timing.tcl" RUN_LOG_NAME_STEM=tks_final \
     > "$build/$run.timing.log" 2>&1 || fail "signoff timing of $run failed, see $build/$run.timing.log"

@@ -10,7 +10,7 @@ block=${1:?usage: scripts/synth.sh BLOCK [--timing-only]}
 source scripts/block.sh
 
 export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
-build=${TKS_SYN_DIR:-/work/build/syn/$block}
+build=${TKS_SYN_DIR:-${TKS_BUILD:-$root/build}/syn/$block}
 cores=${NUM_CORES:-4}
 ((cores > 4)) && cores=4
 
@@ -32,9 +32,6 @@ config=$root/syn/$block/config.mk
 
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
-case "$build/" in
-  "$root"/*) fail "build folder $build lies inside the repository" ;;
-esac
 
 flow=(make -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$config"
       "NUM_CORES=$cores" "SYNTH_CANONICALIZE_TCL=$build/canonicalize.tcl")
@@ -99,7 +96,7 @@ fi
 
 echo "synth: static timing at WC and BC"
 TKS_TIMING_DIR=$timing TKS_BLOCK_TIMING=$root/syn/$block/timing.tcl \
-  TKS_BLOCK_LATE=$root/syn/$block/reset_pin.tcl \
+  TKS_BLOCK_LATE=$root/syn/$block/reset_pin.tcl TKS_SCRIPTS=$root/scripts \
   "${flow[@]}" run RUN_SCRIPT="$root/scripts/synth_timing.tcl" RUN_LOG_NAME_STEM=tks_timing \
   > "$build/timing.log" 2>&1 || fail "static timing failed, see $build/timing.log"
 

@@ -4,6 +4,7 @@
 
 source $::env(SCRIPTS_DIR)/util.tcl
 source $::env(SCRIPTS_DIR)/read_liberty.tcl
+source $::env(TKS_SCRIPTS)/check_setup.tcl
 read_db $::env(RESULTS_DIR)/1_synth.odb
 read_sdc $::env(SDC_FILE)
 
@@ -41,21 +42,11 @@ foreach corner $::env(CORNERS) {
 # Worst slack and setup paths
 # -----------------------------------------------------------------------------
 
+tks_clock_periods
+tks_worst_slack $::env(CORNERS)
+
 foreach clock [all_clocks] {
   set clock [get_name $clock]
-  foreach corner $::env(CORNERS) {
-    foreach {check delay} {setup max hold min} {
-      set ends [find_timing_paths -path_delay $delay -scenes $corner -sort_by_slack \
-                  -to [get_clocks $clock] -group_path_count 1 -endpoint_path_count 1]
-      set name "tks__timing__${check}__ws__corner:${corner}__clock:$clock"
-      if {[llength $ends] == 0} {
-        utl::metric $name none
-      } else {
-        utl::metric_float $name [get_property [lindex $ends 0] slack]
-      }
-    }
-  }
-
   set ends [find_timing_paths -path_delay max -scenes WC -to [get_clocks $clock] \
               -group_path_count 5000 -endpoint_path_count 1 -sort_by_slack]
   set index 0
@@ -73,28 +64,8 @@ foreach clock [all_clocks] {
 # Constraint check
 # -----------------------------------------------------------------------------
 
-# Every line of check_setup is an issue, except the count of unconstrained
-# endpoints and the endpoints that the block accepts
-utl::redirectStringBegin
-check_setup -verbose
-set text [utl::redirectStringEnd]
-set issues 0
-set accepted 0
-foreach line [split $text "\n"] {
-  set line [string trim $line]
-  if {$line eq "" || [regexp {^Warning: There (is|are) \d+ unconstrained endpoints?\.$} $line]} {
-    continue
-  }
-  if {$line in $tks_accepted} {
-    utl::metric "tks__check_setup__accepted__index:$accepted" $line
-    incr accepted
-  } else {
-    utl::metric "tks__check_setup__issue__index:$issues" $line
-    incr issues
-  }
-}
-utl::metric_integer "tks__check_setup__issue_count" $issues
-utl::metric_integer "tks__check_setup__accepted_count" $accepted
+tks_check_setup $tks_accepted
+tks_port_delays $out/port_delays.sdc
 
 # -----------------------------------------------------------------------------
 # Readable reports

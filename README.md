@@ -111,14 +111,33 @@ scripts) come with the machine image. The Python packages are listed in
 dv/requirements.txt. After an RTL edit, `scripts/mutants.py relocate` brings
 the line column of every mutant table up to date.
 
+The synthesis, layout and gate-level targets work in BUILD/syn, BUILD/pnr
+and BUILD/gls, one folder per block (build/pnr/foc in a clone run with the
+defaults), and each ends with a summary.txt there. A layout summary names the
+routed layout of every run (results/asap7/NICKNAME/base/6_final.gds, beside
+6_final.odb). Without BLOCK, `make synth` and `make pnr` take every block in
+turn, go on after a block fails, and fail at the end if any block did.
+
+`make pnr` fails a block unless every run of it meets the release rules of
+the requirements: a routed layout, every net routed, no router DRC
+violation, no negative setup or hold slack of any clock or port-to-port path
+at WC and BC, every clock at its specified period (clk_sys and clk_i at
+3,000 ps, clk_ref at 40,000 ps), no check_setup issue, and a separate minimum
+and maximum delay on every data input and output, read back from the
+constraints that the timing engine holds. `make synth` applies the same
+clock, constraint and port delay checks and fails on negative setup slack at
+WC or hold slack at BC.
+
 A layout run holds a lock for its block, so a second `make pnr` of the same
 block refuses to start while the first one or its flow jobs are alive. Every
 call writes summary.txt into the build folder when it ends, also when it
 fails or is stopped, and a new full run keeps the earlier run folder whole
-(BUILD.previous) instead of deleting it. `make pnr SIGNOFF=1` redoes only the
-signoff timing and checks of runs whose flow has finished. NUM_CORES sets the
-cores of a layout run, and PNR_UNIT_JOBS (default 1) lays out that many units of
-the supervisor side by side, sharing those cores, before its top.
+(BUILD/pnr/BLOCK.previous) instead of deleting it. `make pnr SIGNOFF=1` redoes
+only the signoff timing and checks of runs whose flow has finished.
+NUM_CORES sets the cores of a layout run (default: all of the machine's), and
+PNR_UNIT_JOBS lays out that many units of the supervisor side by side,
+sharing those cores, before its top (default: one unit per two cores and per
+6 GiB of memory, so three on a machine of 8 cores and 24 GiB).
 
 The synthesis and layout summaries (scripts/flow_report.py) read the flow's
 JSON metrics, Yosys `stat -json` and the metrics that the timing scripts
