@@ -65,14 +65,16 @@ proc tks_worst_slack {corners} {
 }
 
 # Every data input and every output must carry a minimum and a maximum delay
-# of its own against some clock. The delays are read back from the SDC that
-# the timing engine writes, because it has no query for them.
+# against each clock it refers to, for both transitions, with the minimum
+# below the maximum. The delays are read back from the SDC that the timing
+# engine writes, because it has no query for them.
 proc tks_port_delays {file} {
   write_sdc -no_timestamp $file
   set channel [open $file r]
   set text [read $channel]
   close $channel
 
+  # Values per port, then per clock edge, then per transition and bound
   set delays [dict create]
   set pattern {^set_(input|output)_delay (\S+) (.*)\[get_ports \{([^\}]+)\}\]$}
   foreach line [split $text "\n"] {
@@ -81,14 +83,26 @@ proc tks_port_delays {file} {
     }
     set clock ""
     regexp {\-clock \[get_clocks \{([^\}]+)\}\]} $options -> clock
+    set edge rise
+    if {[regexp {(^|\s)-clock_fall(\s|$)} $options]} {
+      set edge fall
+    }
+    set transitions {rise fall}
+    if {[regexp {(^|\s)-rise(\s|$)} $options]} {
+      set transitions rise
+    } elseif {[regexp {(^|\s)-fall(\s|$)} $options]} {
+      set transitions fall
+    }
     set bounds {min max}
-    if {[string match "*-min*" $options]} {
+    if {[regexp {(^|\s)-min(\s|$)} $options]} {
       set bounds min
-    } elseif {[string match "*-max*" $options]} {
+    } elseif {[regexp {(^|\s)-max(\s|$)} $options]} {
       set bounds max
     }
-    foreach bound $bounds {
-      dict lappend delays "$kind $port" "$clock $bound" $value
+    foreach transition $transitions {
+      foreach bound $bounds {
+        dict lappend delays "$kind $port" [list $clock $edge $transition $bound] $value
+      }
     }
   }
 
@@ -98,23 +112,31 @@ proc tks_port_delays {file} {
     foreach port $list {
       set name [get_full_name $port]
       incr ports
-      set separate 0
+      set problem "has no delay"
       if {[dict exists $delays "$kind $name"]} {
         set found [dict get $delays "$kind $name"]
+        set problem ""
+        set references {}
         foreach key [dict keys $found] {
-          lassign $key clock bound
-          if {$bound ne "min" || ![dict exists $found "$clock max"]} {
-            continue
-          }
-          if {[lsort -real [dict get $found "$clock min"]] ne
-              [lsort -real [dict get $found "$clock max"]]} {
-            set separate 1
+          lappend references [lrange $key 0 1]
+        }
+        foreach reference [lsort -unique $references] {
+          lassign $reference clock edge
+          set against "the $edge of [expr {$clock eq {} ? {no clock} : $clock}]"
+          foreach transition {rise fall} {
+            set min [concat $reference $transition min]
+            set max [concat $reference $transition max]
+            if {![dict exists $found $min] || ![dict exists $found $max]} {
+              set problem "lacks a minimum or maximum $transition delay against $against"
+            } elseif {[tcl::mathfunc::max {*}[dict get $found $min]] >=
+                      [tcl::mathfunc::min {*}[dict get $found $max]]} {
+              set problem "has no minimum $transition delay below its maximum against $against"
+            }
           }
         }
       }
-      if {!$separate} {
-        utl::metric "tks__port_delay__issue__index:$issues" \
-          "$kind $name has no separate minimum and maximum delay"
+      if {$problem ne ""} {
+        utl::metric "tks__port_delay__issue__index:$issues" "$kind $name $problem"
         incr issues
       }
     }

@@ -160,6 +160,9 @@ def check_clocks(block, metrics, problems, label, whole=True):
     if whole:
         for clock in sorted(set(CLOCKS[block]) - set(periods)):
             problems.append(f"{label}: no clock {clock}")
+        for clock in sorted(set(CLOCKS[block]) & set(periods)):
+            if metrics.get(f"tks__timing__setup__ws__corner:WC__clock:{clock}", "none") == "none":
+                problems.append(f"{label}: no timed setup path to {clock} at WC")
 
 
 def check_constraints(metrics, problems, label):
@@ -330,9 +333,10 @@ def pnr_summary(block, build, runs, problems):
             print_reset_pin(metrics, problems, run)
 
     print("\nRouted layouts")
-    for run in libraries:
+    for run in runs:
         nickname = f"tks_{block}" if run == "top" else f"tks_{block}_{run}"
-        print(f"  {run:<18} {build / f'results/asap7/{nickname}/base/6_final.gds'}")
+        layout = build / f"results/asap7/{nickname}/base/6_final.gds"
+        print(f"  {run:<18} {layout if layout.is_file() else 'none'}")
 
 
 def print_layout_paths(block, run, metrics, problems):

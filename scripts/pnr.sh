@@ -60,12 +60,12 @@ if [[ $block == scu ]]; then
 fi
 config_top=$root/syn/$block/config.mk
 
-# Without PNR_UNIT_JOBS the units run side by side on two cores and 6 GiB
+# Without PNR_UNIT_JOBS the units run side by side on two cores and 7 GiB
 # of memory each, because detailed routing of one unit takes up to 5 GiB
 if [[ -z $unit_jobs ]]; then
   memory=$(awk '$1 == "MemTotal:" { print int($2 / 1048576) }' /proc/meminfo)
   unit_jobs=$((cores / 2))
-  ((unit_jobs <= memory / 6)) || unit_jobs=$((memory / 6))
+  ((unit_jobs <= memory / 7)) || unit_jobs=$((memory / 7))
   ((unit_jobs <= ${#units[@]})) || unit_jobs=${#units[@]}
   ((unit_jobs > 0)) || unit_jobs=1
 fi
@@ -142,8 +142,9 @@ fi
 # -----------------------------------------------------------------------------
 
 # With no arguments everything is laid out again in an empty build folder,
-# and the earlier run is kept whole in BUILD.previous. An older copy there is
-# replaced only if it carries its summary, so that no run is lost unread.
+# and the earlier run is kept whole beside it (foc.previous beside foc). An
+# older copy is replaced only if it carries its summary, so that no run is
+# lost unread.
 # Named runs (units or top) are redone alone and keep the other results. The
 # summary of the call before them is kept as summary.previous.txt, and is
 # written there first if that call was killed before it could write its own.

@@ -124,9 +124,12 @@ violation, no negative setup or hold slack of any clock or port-to-port path
 at WC and BC, every clock at its specified period (clk_sys and clk_i at
 3,000 ps, clk_ref at 40,000 ps), no check_setup issue, and a separate minimum
 and maximum delay on every data input and output, read back from the
-constraints that the timing engine holds. `make synth` applies the same
-clock, constraint and port delay checks and fails on negative setup slack at
-WC or hold slack at BC.
+constraints that the timing engine holds, for both transitions and with
+the minimum below the maximum. A specified clock with no timed setup path
+fails as well. `make synth` applies the same clock, constraint and port delay
+checks and fails on negative setup slack at WC or hold slack at BC. That every
+timing exception carries its reason is not checked by a script. Each one in
+syn/ has a comment that gives it.
 
 A layout run holds a lock for its block, so a second `make pnr` of the same
 block refuses to start while the first one or its flow jobs are alive. Every
@@ -137,7 +140,10 @@ only the signoff timing and checks of runs whose flow has finished.
 NUM_CORES sets the cores of a layout run (default: all of the machine's), and
 PNR_UNIT_JOBS lays out that many units of the supervisor side by side,
 sharing those cores, before its top (default: one unit per two cores and per
-6 GiB of memory, so three on a machine of 8 cores and 24 GiB).
+7 GiB of memory, which gives three on a machine of 8 cores and 24 GiB). A
+supervisor top in detailed routing took 17 GiB, so a layout run should have
+the machine's memory to itself. `make clean` deletes the layouts with the
+rest of BUILD.
 
 The synthesis and layout summaries (scripts/flow_report.py) read the flow's
 JSON metrics, Yosys `stat -json` and the metrics that the timing scripts
@@ -254,21 +260,21 @@ macros. The register file cannot be a macro, because its encoder configuration
 output is an unpacked array, so it is laid out a second time among the top's
 own cells.
 
-The runs below were measured on the current RTL (signoff timing after detailed
-routing, worst clk_sys slack in ps, cells without fill and tap cells, the top's
-area with its macros). One `make pnr BLOCK=scu` from an empty build folder laid
-out the five units side by side (PNR_UNIT_JOBS = 5, NUM_CORES = 10 on an
-eight-core machine shared with other jobs) in 4,269 s. The reset synchronizer
-of the top then changed once more, so that call was stopped as it reached the
-top, and `scripts/pnr.sh scu top` laid out the top again in the same build
-folder, with the unit results kept, in 4,240 s (NUM_CORES = 8). The unit
-sources did not change between the two calls, and the RTL has changed since
-only in one comment of tks_rst_sync.sv. Every net is routed and the
-router reports no DRC violation. In the top run clk_ref has +2566.8 ps of
-setup slack at WC and +21.5 ps of hold slack at BC. The rst_sys_ni checks of
-the top run give +754.9 ps (WC) and +888.8 ps (BC) of slack for the fall
-against the 1 ns minimum low time, and the rise reaches the reset request flop
-25.4 ps (WC) and 13.2 ps (BC) before the first synchronizer stage.
+The runs below were measured on the current RTL by one `make pnr BLOCK=scu`
+from an empty build folder (signoff timing after detailed routing, worst
+clk_sys slack in ps, cells without fill and tap cells, the top's area with its
+macros). It laid out the five units side by side on one core each
+(PNR_UNIT_JOBS = 5, NUM_CORES = 5) and then the top, in 10,222 s on an
+eight-core machine shared with the layouts of the other two blocks. The signoff
+timing and checks were then redone on its results by `make pnr BLOCK=scu
+SIGNOFF=1` with the current layout script, which adds the clock period,
+check_setup and port delay checks, and every run passed them. Every net is
+routed and the router reports no DRC violation. In the top run clk_ref has
++2566.8 ps of setup slack at WC and +21.5 ps of hold slack at BC. The
+rst_sys_ni checks of the top run give +754.9 ps (WC) and +888.8 ps (BC) of
+slack for the fall against the 1 ns minimum low time, and the rise reaches the
+reset request flop 25.4 ps (WC) and 13.2 ps (BC) before the first synchronizer
+stage.
 
 | Block            | Cells  | Area (um2) | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Unrouted |
 |------------------|--------|------------|----------|----------|---------|---------|-----|----------|
@@ -365,10 +371,6 @@ engine checks the four driver flops on the netlist.
   system reset of the block alone therefore completes its transfer a second
   time in the first cycle after the reset. The datasheet requires no such
   requester, and no test applies one.
-- The layout of the current RTL was made by two calls, the units by
-  `make pnr BLOCK=scu` and the top again by `scripts/pnr.sh scu top`, because
-  the reset synchronizer of the top changed while the units were being laid
-  out. No single call has laid out the current RTL from an empty folder.
 - The unit port budget of syn/scu/unit.sdc was 40 % of the period at first. The
   encoder front end (-102 ps, configuration to loss_o) and the motion unit
   (-49 ps, disagree_o) missed it, and the budget was set to 30 %, where both
