@@ -140,9 +140,9 @@ only the signoff timing and checks of runs whose flow has finished.
 NUM_CORES sets the cores of a layout run (default: all of the machine's), and
 PNR_UNIT_JOBS lays out that many units of the supervisor side by side,
 sharing those cores, before its top (default: one unit per two cores and per
-7 GiB of memory, which gives three on a machine of 8 cores and 24 GiB). A
-supervisor top in detailed routing took 17 GiB, so a layout run should have
-the machine's memory to itself. `make clean` deletes the layouts with the
+7 GiB of memory, which gives three on a machine of 8 cores and 24 GiB). The
+detailed routing of the supervisor's top peaked at 17 GB, so a layout run
+should have the machine's memory to itself. `make clean` deletes the layouts with the
 rest of BUILD.
 
 The synthesis and layout summaries (scripts/flow_report.py) read the flow's
@@ -378,6 +378,10 @@ engine checks the four driver flops on the netlist.
 - The register file cannot be a macro, because its encoder configuration
   output is an unpacked array, so the top lays it out again among its own
   cells.
+- The layout check of every block counts a signal net as routed when it
+  carries any wire, so a net left partly routed passes unless the router
+  reports it as a violation. The check does not trace each net's
+  connectivity.
 
 ## Lockstep Checker
 
@@ -523,20 +527,24 @@ takes the default build through the stock OpenROAD flow from
 syn/lockstep/config.mk and syn/lockstep/constraint.sdc, with clk_i at
 3,000 ps and separate minimum and maximum delays on every port. Hold is
 repaired to a margin of 20 ps at clock tree synthesis and after global
-routing. The figures below were measured by one run of the target from an
-empty build folder, with no step resumed by hand and NUM_CORES = 3 on an
-eight-core machine shared with other jobs (signoff timing after detailed
-routing, worst clk_i slack in ps, cells without fill and tap cells).
+routing. The figures below were measured on the current RTL by one run of the
+target from an empty build folder, with no step resumed by hand and
+NUM_CORES = 3 on an eight-core machine shared with the layouts of the other
+blocks (signoff timing after detailed routing, worst clk_i slack in ps, cells
+without fill and tap cells). Its signoff timing and checks were then redone by
+`make pnr BLOCK=lockstep SIGNOFF=1` with the current layout script, which adds
+the clock period, check_setup and port delay checks, and the run passed them.
 
 | Run (`make pnr BLOCK=lockstep`) | Cells  | Area (um2) | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Unrouted |
 |---------------------------------|--------|------------|----------|----------|---------|---------|-----|----------|
 | tks_lockstep, whole             | 36,458 | 5,129.1    | +344.9   | +797.4   | +60.2   | +28.1   | 0   | 0        |
 
-The run took 8,629 s (2 h 24 min), of which detailed routing took 1 h 40 min.
-Clock tree synthesis added 2,318 hold buffers for the margin, global routing
-found no overflow at 48 % utilization, and detailed routing reached zero
-violations after eight iterations. The SS libraries are read at WC and the FF
-libraries at BC.
+The run took 7,731 s (2 h 9 min), of which detailed routing took 1 h 43 min
+and a peak of 11.3 GB. That includes 23 minutes in which the detailed routing
+was held stopped, so that the routing of the supervisor's top had the memory.
+Clock tree synthesis added 2,318 hold buffers for the margin, and detailed
+routing reached zero violations after four iterations. The SS libraries are
+read at WC and the FF libraries at BC.
 
 ### Gate-Level Run
 
