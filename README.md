@@ -783,12 +783,23 @@ port. trip_ni is timed to the gate pins as a pin-to-pin path through the clear
 pin of the cut flop, and the target checks that every stage's SDC keeps the
 clear arcs enabled and the trip exceptions.
 
-The current RTL has not been laid out yet. The one layout run was made on the
-earlier build of 49,009 cells. It reached the end of the flow with no routing
-violation in its last iteration, but its build folder was deleted by a second
-call of the layout script before the signoff timing was read, so it gave no
-signoff figure. The script now holds a lock per block and keeps every earlier
-run (see Running).
+The figures below were measured on the current RTL by one run of the target
+from an empty build folder, with no step resumed by hand and NUM_CORES = 4 on
+an eight-core machine shared with the layout of the lockstep checker (signoff
+timing after detailed routing, worst clk_i slack in ps, cells without fill and
+tap cells). Every net is routed and the router reports no DRC violation.
+
+| Run (`make pnr BLOCK=foc`) | Cells  | Area (um2) | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Unrouted |
+|----------------------------|--------|------------|----------|----------|---------|---------|-----|----------|
+| tks_foc, whole             | 35,908 | 4,762.0    | +301.7   | +770.0   | +58.8   | +25.4   | 0   | 0        |
+
+The trip path from trip_ni to pwm_high_o and pwm_low_o has +620.5 ps of setup
+slack at WC and +406.6 ps of hold slack at BC, and every stage's SDC kept the
+clear arcs and the trip exceptions. The run took 4,984 s, of which detailed
+routing took 58 minutes at a peak of 11.1 GB. That includes 11 minutes in
+which the detailed routing was held stopped, so that the routing of the
+lockstep checker had the memory. Clock tree synthesis added 350 hold buffers,
+and detailed routing reached zero violations after four iterations.
 
 ### Known Issues
 
@@ -804,5 +815,5 @@ run (see Running).
   multiplier schedule of a whole update.
 - The gate-level test waits about 33,000 cycles for the first valley at the
   reset PERIOD, so it is slow (about 16 minutes).
-- `make pnr BLOCK=foc` has not been run on the current RTL, so the block has
-  no layout figures and is not released (see Layout).
+- The block is not released yet, although its layout and its gate-level run
+  now pass on the current RTL.
