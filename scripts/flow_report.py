@@ -282,6 +282,14 @@ def synth_summary(block, build, problems):
 # Layout summary
 # -----------------------------------------------------------------------------
 
+def nickname_of(block, run):
+    return f"tks_{block}" if run == "top" else f"tks_{block}_{run}"
+
+
+def final_layout(block, build, run):
+    return build / f"results/asap7/{nickname_of(block, run)}/base/6_final.gds"
+
+
 def pnr_summary(block, build, runs, problems):
     print(f"Layout runs in {build}")
     print(f"  {'Run':<18} {'Cells':>7} {'Area um2':>10} {'Util %':>7} "
@@ -289,7 +297,7 @@ def pnr_summary(block, build, runs, problems):
           + f" {'DRC':>5} {'Unrouted':>8} {'Minutes':>8}")
     libraries = {}
     for run in runs:
-        nickname = f"tks_{block}" if run == "top" else f"tks_{block}_{run}"
+        nickname = nickname_of(block, run)
         try:
             metrics = load(build / f"{run}.json")
             route = load(build / f"logs/asap7/{nickname}/base/5_2_route.json")
@@ -302,7 +310,7 @@ def pnr_summary(block, build, runs, problems):
             print(f"  {run:<18} missing")
             continue
         cells, area, utilization, unrouted = values
-        layout = build / f"results/asap7/{nickname}/base/6_final.gds"
+        layout = final_layout(block, build, run)
         if not layout.is_file() or not layout.with_suffix(".odb").is_file():
             problems.append(f"{run}: no routed layout {layout} with its database")
         run_problems = []
@@ -334,8 +342,7 @@ def pnr_summary(block, build, runs, problems):
 
     print("\nRouted layouts")
     for run in runs:
-        nickname = f"tks_{block}" if run == "top" else f"tks_{block}_{run}"
-        layout = build / f"results/asap7/{nickname}/base/6_final.gds"
+        layout = final_layout(block, build, run)
         print(f"  {run:<18} {layout if layout.is_file() else 'none'}")
 
 

@@ -142,8 +142,8 @@ PNR_UNIT_JOBS lays out that many units of the supervisor side by side,
 sharing those cores, before its top (default: one unit per two cores and per
 7 GiB of memory, which gives three on a machine of 8 cores and 24 GiB). The
 detailed routing of the supervisor's top peaked at 17 GB, so a layout run
-should have the machine's memory to itself. `make clean` deletes the layouts with the
-rest of BUILD.
+should have the machine's memory to itself. `make clean` deletes the layouts
+with the rest of BUILD.
 
 The synthesis and layout summaries (scripts/flow_report.py) read the flow's
 JSON metrics, Yosys `stat -json` and the metrics that the timing scripts
